@@ -1,0 +1,101 @@
+// =============================================================================
+// ryg_ram_1p.sv
+// Single-port RAM wrapper with per-bit write mask
+// =============================================================================
+
+module ryg_ram_1p #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 64,
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic                clk,
+    input  logic                enable,
+    input  logic                write,
+    input  logic [AddrBits-1:0] addr,
+    input  logic [   Width-1:0] write_data,
+    input  logic [   Width-1:0] write_mask,
+    output logic [   Width-1:0] read_data
+);
+
+`ifdef RYG_SRAM_MACROS
+  localparam int unsigned MacroMinBits = 4096;
+  localparam bit UseMacros = (Depth * Width > MacroMinBits);
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  if (UseMacros) begin : g_macro
+`ifdef RYG_SRAM_MACROS
+    localparam int unsigned MacroWidth = 64;
+    // -------------------------------------------------------------------------
+    // Macro tiling: full 1024-word rows, then one shorter row for the rest
+    // -------------------------------------------------------------------------
+    localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned FullRows = Depth / 1024;
+    localparam int unsigned TailDepth = Depth % 1024;
+    localparam int unsigned Rows = FullRows + ((TailDepth != 0) ? 1 : 0);
+    localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PadWidth = Columns * MacroWidth;
+
+    logic [PadWidth-1:0]               data_pad;
+    logic [PadWidth-1:0]               mask_pad;
+    logic [    Rows-1:0][PadWidth-1:0] row_read_data;
+    logic [ RowBits-1:0]               row_select;
+    logic [ RowBits-1:0]               row_select_q;
+
+    assign data_pad = PadWidth'(write_data);
+    assign mask_pad = PadWidth'(write_mask);
+
+    if (Depth > 1024) begin : g_row_decode
+      assign row_select = RowBits'(addr[AddrBits-1:10]);
+    end else begin : g_row_single
+      assign row_select = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (enable && !write) begin
+        row_select_q <= row_select;
+      end
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      localparam int unsigned RowDepth = (row < FullRows) ? 1024 : TailDepth;
+      localparam int unsigned RowAddrBits = $clog2(RowDepth);
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        ryg_sram_macro #(
+            .Depth(RowDepth)
+        ) u_macro (
+            .clk       (clk),
+            .enable    (enable && (row_select == RowBits'(row))),
+            .write     (write),
+            .addr      (addr[RowAddrBits-1:0]),
+            .write_data(data_pad[column*MacroWidth+:MacroWidth]),
+            .write_mask(mask_pad[column*MacroWidth+:MacroWidth]),
+            .read_data (row_read_data[row][column*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+
+    assign read_data = row_read_data[row_select_q][Width-1:0];
+`endif
+  end else begin : g_flops
+    // -------------------------------------------------------------------------
+    // Behavioural array
+    // -------------------------------------------------------------------------
+    logic [Width-1:0] memory_q[Depth];
+    logic [Width-1:0] read_data_q;
+
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        if (write) begin
+          memory_q[addr] <= (memory_q[addr] & ~write_mask) | (write_data & write_mask);
+        end else begin
+          read_data_q <= memory_q[addr];
+        end
+      end
+    end
+
+    assign read_data = read_data_q;
+  end
+
+endmodule
