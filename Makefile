@@ -1,0 +1,67 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration and test targets of the block
+# =============================================================================
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+VERIBLE   ?= verible-verilog-format
+PYTHON    ?= python3
+CXX       ?= g++
+BUILD     ?= build
+
+TOP    := ryg_rls_top
+RTL_F  := rtl/ryg_rls.f
+CHK_F  := rtl/chk/chk.f
+WAIVER := rtl/lint/waivers.vlt
+
+RTL_SOURCES := $(sort $(wildcard rtl/*.sv rtl/*/*.sv))
+
+export VERILATOR BUILD PYTHON CXX
+
+.PHONY: all lint lint-verilator lint-checkers lint-slang lint-format test test-unit format clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-checkers lint-slang lint-format
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall $(WAIVER) -f $(RTL_F) --top-module $(TOP)
+
+lint-checkers:
+	$(VERILATOR) --lint-only -Wall --assert $(WAIVER) rtl/lint/checkers.vlt \
+	  -f $(RTL_F) -f $(CHK_F) --top-module $(TOP)
+
+lint-slang:
+	$(SLANG) --quiet -Weverything -Wno-unused -f $(RTL_F) --top $(TOP)
+
+lint-format:
+	$(VERIBLE) --verify --column_limit=100 $(RTL_SOURCES)
+
+format:
+	$(VERIBLE) --inplace --column_limit=100 $(RTL_SOURCES)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+UNIT_FRAGMENTS := $(sort $(wildcard dv/unit/*/unit.mk))
+include $(UNIT_FRAGMENTS)
+-include dv/model/model.mk
+-include dv/top/top.mk
+
+UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,test-%,$(UNIT_FRAGMENTS))
+
+test-unit: $(UNIT_TESTS)
+
+test: test-unit test-model check-model check-die test-top
+
+clean:
+	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Elaboration, synthesis and simulator targets
+# -----------------------------------------------------------------------------
+include tools/tools.mk

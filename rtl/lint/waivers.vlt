@@ -1,0 +1,5 @@
+`verilator_config
+// =============================================================================
+// waivers.vlt
+// Lint waivers of the shipped design, each with its reason
+// =============================================================================
