@@ -13,7 +13,6 @@ package ryg_pkg;
   localparam int unsigned BeatIndexBits = 12;
   localparam int unsigned PairIndexBits = 11;
   localparam int unsigned CellCountBits = 18;
-  localparam int unsigned CountBits = 32;
   localparam int unsigned LevelBits = 8;
   localparam int unsigned LevelCountBits = 9;
   localparam int unsigned RepeatBits = 5;
@@ -25,7 +24,6 @@ package ryg_pkg;
   localparam int unsigned PageCountBits = 16;
   localparam int unsigned JobIdBits = 16;
   localparam int unsigned BisectTargetBits = 18;
-  localparam int unsigned BisectTargetMul = 23;
   localparam int unsigned SoftStepBits = 8;
 
   localparam int unsigned ApbAddrBits = 16;
@@ -44,6 +42,8 @@ package ryg_pkg;
   localparam int unsigned SetCount = 2;
 
   localparam int unsigned SumBits = 40;
+  localparam int unsigned Log2FracBits = 16;
+  localparam int unsigned Log2Bits = 6 + Log2FracBits;
   localparam int unsigned LlrBits = 16;
   localparam int unsigned LlrFracBits = 8;
   localparam int unsigned RegionCount = 8;
