@@ -6,18 +6,18 @@
 module ryg_llr_valley_chk
   import ryg_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          sweep_unit_stop,
-    input logic                          sweep_llr_start,
-    input logic                          llr_sweep_done,
-    input logic                          llr_hist_read_valid,
-    input logic                          hist_llr_read_ready,
-    input logic        [BinAddrBits-1:0] llr_hist_read_bin,
-    input logic                          hist_llr_read_data_valid,
-    input llr_result_t                   llr_wr_result,
-    input logic                          llr_regs_busy,
-    input logic        [            2:0] outstanding_q
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   sweep_unit_stop,
+    input logic                   sweep_llr_start,
+    input logic                   llr_sweep_done,
+    input logic                   llr_hist_read_valid,
+    input logic                   hist_llr_read_ready,
+    input logic [BinAddrBits-1:0] llr_hist_read_bin,
+    input logic                   hist_llr_read_data_valid,
+    input logic                   llr_result_valid,
+    input logic                   llr_regs_busy,
+    input logic [            2:0] outstanding_q
 );
 
   localparam int unsigned OutstandingMax = 4;
