@@ -67,7 +67,7 @@ irq          out    1     Level interrupt, high while any unmasked
 ============ ====== ===== ==================================================
 
 Register accesses complete with no wait state. Reads of histogram bins,
-above-range counts and command tables insert wait states (section 5.8).
+above-range counts and command tables insert wait states (section 4.1).
 
 2.3 PHY command interface
 -------------------------
@@ -120,13 +120,16 @@ cancelling whatever was presented to it.
 The PHY executes entries strictly in order and accepts an entry only when it
 can start it, so the transfer of an entry marks the end of the entry before
 it. A DOUT ends when its last beat has been delivered, and WAIT_RB ends when
-the target shows ready.
+the target shows ready. The PHY therefore holds at most one entry, the one it
+is executing.
 
-``phy_flush`` is high while the block is in reset and for one cycle on every
-abort, PHY error and restore timeout (section 11). On a flush the PHY drops
-every entry it has queued, ends any WAIT, WAIT_RB or DOUT in progress, and
-sends no beat of a flushed burst once it has accepted a new entry. A die that
-is busy stays busy, and the next WAIT_RB waits for it.
+``phy_flush`` is high while the block is in reset, and for one cycle after
+every abort, PHY error, reference read error and restore timeout (section 11).
+The flush cycle follows the event by at most 3 cycles, and entries may still
+transfer in between. On a flush the PHY ends the entry it is executing (a
+WAIT, WAIT_RB or DOUT), and sends no beat of a flushed burst once it has
+accepted a new entry. A die that is busy stays busy, and the next WAIT_RB
+waits for it.
 
 2.4 PHY read data
 -----------------
@@ -225,8 +228,10 @@ in reset. During reset:
 
 Reset returns every register, queue, counter, command table, histogram set
 state and pending restore to its reset value. RAM contents (histogram bins,
-page state, window records and class maps) are not cleared, and nothing read
-later depends on them. An APB access that starts during reset completes once
+page state, window records and class maps) are not cleared, and nothing the
+block computes depends on them. The bins of a set are undefined from reset
+until the set is first acquired, so software must not rely on reading them
+before. An APB access that starts during reset completes once
 the reset has released, with ``apb_pready`` low until then, and the first
 access after release is served normally.
 
@@ -261,7 +266,8 @@ Address   Name          Access Description
 0x003C    CNT_DOUT_HOLD RO     Cycles a DOUT waited for read credit
 0x0040    CNT_STALL     RO     Cycles with phy_data_valid high and phy_data_ready
                                low outside reset
-0x0050    LLR_VALLEY    RO     [7:0] valley code, [8] valid
+0x0050    LLR_VALLEY    RO     [7:0] valley code, [8] valid, of the latest LLR
+                               pass
 0x0054    LLR_SOFT0     RO     Soft levels 0 to 3, one byte each, level 0 in [7:0]
 0x0058    LLR_SOFT1     RO     Soft levels 4 to 6, level 4 in [7:0]
 0x005C    LLR_FLAGS     RO     [7:0] zero flags of the A sums, [15:8] of the B sums
@@ -284,8 +290,11 @@ Address   Name          Access Description
 An access gets PSLVERR, and has no effect, when its address is unmapped or
 not word aligned, when a write has any PSTRB bit clear, when it writes a
 read-only register, when it writes a command table while a job is active or
-queued, when a CMD write sets more than one bit, and when CMD.PUSH meets a
-full queue. A read of CMD returns zero without an error.
+queued or a restore is pending, when a CMD write sets more than one bit, and
+when CMD.PUSH meets a full queue. A read of CMD returns zero without an error.
+Command tables may be read at any time.
+
+A read with wait states completes within 300 cycles.
 
 The register header ``sw/ryg_rls_regs.h`` gives every address and field.
 
@@ -305,9 +314,12 @@ Bit   Name             Action
 4     CLEAR_COUNTERS   Set CNT_PAGES to CNT_STALL to zero
 5     RELEASE_SET0     Move histogram set 0 from HELD to FREE
 6     RELEASE_SET1     Move histogram set 1 from HELD to FREE
+7     DISCARD_RESTORE  Drop the pending restore without running it, only
+                       while no job is active
 ===== ================ =====================================================
 
-A release of a set that is not HELD has no effect.
+A release of a set that is not HELD has no effect, and so has DISCARD_RESTORE
+while a job is active.
 
 4.3 STATUS
 ----------
@@ -325,6 +337,7 @@ Bits    Name         Meaning
 4       COMP_VALID   COMP_LO and COMP_HI hold an entry
 5       JOB_ACTIVE   A job has been taken from the queue and its completion
                      is not yet posted
+6       RESTORE_PEND A restore is pending (section 8.5)
 11:8    DESC_COUNT   Descriptors waiting in the queue, 0 to 8
 20:16   COMP_COUNT   Completion entries waiting to be popped, 0 to 16
 25:24   SET0_STATE   0 FREE, 1 FILL, 2 DRAIN, 3 HELD
@@ -473,8 +486,8 @@ Software writes a descriptor into DESC0..11 and writes CMD.PUSH. The queue
 holds up to 8 descriptors, and every accepted descriptor holds a reserved slot
 in the 16-entry completion queue, so its completion always fits. A push is
 refused with PSLVERR, and sets IRQ_STATUS.OVERFLOW, when 8 descriptors are
-queued or when the active job, the queued descriptors and the unpopped
-completions together number 16.
+queued or when the active job, the queued descriptors, the FLUSHED entries not
+yet posted and the unpopped completions together number 16.
 
 Jobs run strictly in order, one at a time. The next descriptor is taken only
 after the completion of the previous job has been posted. A descriptor that
@@ -522,9 +535,14 @@ Code  Name                 Meaning
 7     AXI_READ_ERROR       A reference map read carried SLVERR or DECERR
 ===== ==================== ================================================
 
-When several errors occur in one job, the first one decides the status. A
-PHY error ends the sweep at once. An AXI_WRITE_ERROR does not stop the job,
-and every remaining write of the job is still issued.
+When several errors occur in one job, the first of PHY_TIMEOUT, PHY_LENGTH
+and AXI_READ_ERROR decides the status, and ends the sweep at once. An abort
+turns the status of a job whose completion is not yet posted into ABORTED,
+whatever it was. AXI_WRITE_ERROR replaces only OK, and does not stop the job:
+every remaining write of the job is still issued. The completion entry holds
+the final status. The job record holds the status known when the record was
+formed, so it shows OK or the sweep's error even when a later write response,
+its own included, fails.
 
 5.3 Descriptor checks
 ---------------------
@@ -535,7 +553,7 @@ A descriptor is rejected as INVALID_DESCRIPTOR when any of these holds:
 * ``order`` is 3;
 * ``pages``, ``page_beats``, ``levels``, ``repeat`` or ``step`` is zero, or
   ``page_beats`` exceeds 2,560, ``levels`` exceeds 256 or ``repeat``
-  exceeds 16;
+  exceeds 16, in every order, bisecting included;
 * a visited offset of a histogram order lies outside the level's
   ``min_offset`` to ``max_offset``, or outside -128 to +127 (the first and
   last levels are checked, with ``start + (levels - 1) step`` in ascending
@@ -559,8 +577,9 @@ A histogram job acquires a set (section 10), then runs for every page in turn:
 The row of page ``p`` is ``row + p row_stride`` modulo 2^24. After the last
 read of the job, the swept level is restored to offset 0, the set moves to
 DRAIN once every histogram update has landed, the LLR unit runs when asked,
-the histogram dump and job record are written, the set becomes FREE or HELD,
-and the completion is posted once every write of the job has its response.
+the histogram dump is written, the set becomes FREE or HELD, the job record is
+written, and the completion is posted once every write of the job has its
+response.
 
 6. Command templates of a job
 =============================
@@ -585,9 +604,16 @@ first entry of the next level is set by the PHY. In bisecting order the next
 offset follows the decision on the read's conducting count, a few cycles after
 the last beat.
 
-A PHY error (PHY_TIMEOUT or PHY_LENGTH) and an abort stop the sequencer at
-once and flush the PHY (section 11). The restore of step 4 is then left
-pending.
+A PHY error (PHY_TIMEOUT or PHY_LENGTH), a reference read error and an abort
+stop the sequencer and flush the PHY (section 11). The restore of step 4 is
+then left pending.
+
+Templates are programmed by these rules, which the block does not check. A
+page-read template holds exactly one DOUT, and no other template holds one. A
+walk that meets no END stops after 128 entries. The level table's
+``min_offset`` and ``max_offset`` lie within the range that the entry's
+encoding and field width can represent (a sign-magnitude field of 8 bits, for
+example, cannot represent -128).
 
 7. Sweep orders and binning
 ===========================
@@ -725,10 +751,21 @@ a level change leaves it untouched.
 When a job starts and a restore is pending, the sequencer runs that restore
 (the level-change template of the pending level with offset 0, then the
 job-end template of the pending mode, on the pending target) before the job's
-start template. When the watchdog expires during this restore, the job ends
-with PHY_TIMEOUT, the PHY is flushed, the restore stays pending, and the queue
-halts (STATUS.HALTED and IRQ_STATUS.HALTED). CMD.RESUME lets the next job run,
-and that job starts with the restore again.
+start template. The restore uses the command tables as they are when it runs,
+so while a restore is pending the tables cannot be written (section 4.1).
+STATUS.RESTORE_PEND shows a pending restore, and CMD.DISCARD_RESTORE drops it,
+for example when its die no longer answers.
+
+When the watchdog expires during a restore, either the pending restore of a
+starting job or the job's own restore at its end, the job ends with
+PHY_TIMEOUT, the PHY is flushed, the restore stays pending, and the queue
+halts (STATUS.HALTED and IRQ_STATUS.HALTED). The histogram dump and the LLR
+pass are then skipped and the job record is written. CMD.RESUME lets the next
+job run, and that job starts with the restore again. An abort while the queue
+is halted flushes the queued jobs and leaves HALTED set.
+
+An abort or error that meets a restore stops it. The restore stays pending
+unless its last entry had already been accepted.
 
 9. Page delta engine
 ====================
@@ -803,6 +840,10 @@ When a read meets an update of the same bin, it returns the value either
 before or after that update, and the order is free. Reads never return a
 value that was not the bin's value at some cycle of the read.
 
+"Least recently filled" orders the sets by the time they were last acquired.
+An acquire that an abort cancelled before it took a set changes nothing. A
+software release in the cycle a set becomes HELD has no effect.
+
 11. Abort, errors and reset
 ===========================
 
@@ -824,13 +865,15 @@ completed is the running job. An abort with no job active and an empty queue
 does nothing. The read level is left at its last offset, and the pending
 restore (section 8.5) puts it back before the next job.
 
-11.2 PHY errors
----------------
+11.2 PHY and reference read errors
+----------------------------------
 
-PHY_TIMEOUT and PHY_LENGTH flush the PHY and end the job at once. The reads
-completed before the error keep their records. The job record is written, the
+PHY_TIMEOUT, PHY_LENGTH and AXI_READ_ERROR flush the PHY and end the job at
+once, and the restore is left pending. The reads completed before the error
+keep their records and their histogram updates, and the pages completed before
+it keep their page records and window dumps. The job record is written, the
 histogram dump and LLR pass are skipped, and the queue goes on with the next
-job.
+job, except after a restore timeout (section 8.5).
 
 11.3 Reset
 ----------
@@ -999,7 +1042,9 @@ double-precision ``log2(SA_r / SB_r)``.
 The unit computes log2 with the table-lookup conversion of Haselman, A
 Comparison of Floating Point and Logarithmic Number Systems on FPGAs,
 section 4.5. Its results go to the job record, to the LLR registers and, as
-the valley, to the completion entry.
+the valley, to the completion entry. The LLR registers hold the results of the
+latest LLR pass until the next pass starts, and are zero after reset. The job
+record is the copy kept for each job.
 
 15. Meeting requests
 ====================
@@ -1022,5 +1067,13 @@ CMD.RELEASE_SETn and a set not HELD    No effect
 CMD.CLEAR_COUNTERS and a count event   The event is lost
 Two histogram jobs and one FREE set    The job waits until a set is FREE
 A bisecting job and two HELD sets      The job runs, it needs no set
-Abort and a restore in progress        The restore stops and stays pending
+Abort or error and a restore in        The restore stops and stays pending,
+progress                               unless its last entry was accepted
+Abort in the cycle a job would leave   The job stays queued and is FLUSHED
+the queue
+CMD.PUSH while FLUSHED entries wait    Counted against the 16 slots
+Command table write and a pending      PSLVERR, no effect
+restore
+Release and a set becoming HELD in     The release has no effect
+the same cycle
 ====================================== ====================================

@@ -64,7 +64,7 @@ regs_queue_pop                Pulse, ignored when no completion is held
 regs_queue_resume             Pulse, clears the halt
 regs_engine_abort             Pulse to the queue, the sweep controller and the writer
 queue_regs_full               Level, a push now would be refused (8 queued, or active
-                              + queued + held completions = 16)
+                              + queued + pending FLUSHED + held completions = 16)
 queue_regs_cmpl_valid, _cmpl  Level and head entry of the completion FIFO
 queue_regs_desc_count         Queued descriptors, not counting the active job
 queue_regs_cmpl_count         Completions held
@@ -86,8 +86,10 @@ active. While FLUSHED entries are pending it offers no job.
 Signal                        Rule
 ============================= ========================================================
 queue_sweep_job_valid, _job   Head descriptor. Offered only when no job is active,
-                              the queue is not halted and no FLUSHED entries are
-                              pending. The transfer makes the job active
+                              the queue is not halted, no FLUSHED entries are
+                              pending and regs_engine_abort is low. Valid may fall
+                              without a transfer only in an abort cycle. The
+                              transfer makes the job active
 sweep_queue_job_ready         The sweep controller is idle
 sweep_queue_halt              Pulse, a restore timed out, halt the queue
 wr_queue_cmpl_valid, _cmpl    Pulse with the completion of the active job. Always
@@ -168,8 +170,9 @@ dlt_sweep_read_done           Pulse once the read's counts are final and its
 dlt_sweep_conducting          Conducting count of that read, with the pulse
 dlt_sweep_length_error        Pulse instead of read_done when the burst ended early
                               or late. The read is dropped
-dlt_sweep_idle                Level, no burst, no beat in the pipeline and no queued
-                              update or record
+dlt_sweep_idle                Level, no burst, no beat in the pipeline, no queued
+                              update or record, and no window dump request that the
+                              writer has not accepted
 dlt_hist_update_valid, _upd   Histogram update, at most three per read
 dlt_wr_record_valid, _record  Read record with its context, when ctx.records is set
 dlt_wr_window_valid           Dump request for a window buffer, with

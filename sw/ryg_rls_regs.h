@@ -53,6 +53,7 @@
 #define RYG_CMD_CLEAR_COUNTERS  (1u << 4)
 #define RYG_CMD_RELEASE_SET0    (1u << 5)
 #define RYG_CMD_RELEASE_SET1    (1u << 6)
+#define RYG_CMD_DISCARD_RESTORE (1u << 7)
 
 /* ---------------------------------------------------------------------------
  * STATUS fields
@@ -63,9 +64,20 @@
 #define RYG_STATUS_QUEUE_FULL   (1u << 3)
 #define RYG_STATUS_COMP_VALID   (1u << 4)
 #define RYG_STATUS_JOB_ACTIVE   (1u << 5)
+#define RYG_STATUS_RESTORE_PEND (1u << 6)
 #define RYG_STATUS_DESC_COUNT(s)   (((s) >> 8) & 0xFu)
 #define RYG_STATUS_COMP_COUNT(s)   (((s) >> 16) & 0x1Fu)
 #define RYG_STATUS_SET_STATE(s, n) (((s) >> (24u + 2u * (unsigned)(n))) & 0x3u)
+
+/* ---------------------------------------------------------------------------
+ * LLR registers
+ * ------------------------------------------------------------------------- */
+#define RYG_LLR_VALLEY_CODE(v)   ((v) & 0xFFu)
+#define RYG_LLR_VALLEY_VALID(v)  (((v) >> 8) & 0x1u)
+#define RYG_LLR_SOFT(v, k)       (((v) >> (8u * (unsigned)(k))) & 0xFFu)
+#define RYG_LLR_ZERO_A(v)        ((v) & 0xFFu)
+#define RYG_LLR_ZERO_B(v)        (((v) >> 8) & 0xFFu)
+#define RYG_LLR_VALUE(v)         ((v) & 0xFFFFu)
 
 #define RYG_SET_FREE   0u
 #define RYG_SET_FILL   1u
