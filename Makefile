@@ -36,10 +36,11 @@ lint-checkers:
 	  -f $(RTL_F) -f $(CHK_F) --top-module $(TOP)
 
 lint-slang:
-	$(SLANG) --quiet -Weverything -Wno-unused -f $(RTL_F) --top $(TOP)
+	$(SLANG) --quiet -Werror -f $(RTL_F) --top $(TOP)
+	$(SLANG) --quiet -Werror -f $(RTL_F) -f $(CHK_F) --top $(TOP)
 
 lint-format:
-	$(VERIBLE) --verify --column_limit=100 $(RTL_SOURCES)
+	$(VERIBLE) --verify --inplace --column_limit=100 $(RTL_SOURCES)
 
 format:
 	$(VERIBLE) --inplace --column_limit=100 $(RTL_SOURCES)
