@@ -292,17 +292,24 @@ not word aligned, when a write has any PSTRB bit clear, when it writes a
 read-only register, when it writes a command table while a job is active or
 queued or a restore is pending, when a CMD write sets more than one bit, and
 when CMD.PUSH meets a full queue. A read of CMD returns zero without an error.
-Command tables may be read at any time.
+Command tables may be read at any time. Unmapped and refused reads return
+zero.
 
-A read with wait states completes within 300 cycles.
+Ordinary registers complete with no wait state. Command table reads take two
+wait states, and histogram and above-range reads one more than the histogram
+RAM needs to serve them, at most 300 cycles. An access is decoded in its SETUP
+cycle and takes effect at the clock edge that ends it, which is the edge where
+the same-cycle rules of section 15 apply.
 
 The register header ``sw/ryg_rls_regs.h`` gives every address and field.
 
 4.2 CMD
 -------
 
-A write to CMD with exactly one bit set performs that command. A write of zero
-does nothing.
+A write to CMD with exactly one of bits 7:0 set, and bits 31:8 clear,
+performs that command. A write of zero, or of reserved bits alone, does
+nothing. A write with more than one bit set, reserved bits included, is
+refused with PSLVERR.
 
 ===== ================ =====================================================
 Bit   Name             Action
@@ -1075,5 +1082,7 @@ CMD.PUSH while FLUSHED entries wait    Counted against the 16 slots
 Command table write and a pending      PSLVERR, no effect
 restore
 Release and a set becoming HELD in     The release has no effect
+the same cycle
+CMD.RESUME and a restore timeout in    The queue halts
 the same cycle
 ====================================== ====================================
