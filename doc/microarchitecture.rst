@@ -97,7 +97,12 @@ wr_queue_cmpl_valid, _cmpl    Pulse with the completion of the active job. Alway
 ============================= ========================================================
 
 Every job taken, invalid ones included, produces exactly one job-end message
-to the writer, and the writer posts exactly one completion for it.
+to the writer, and the writer posts exactly one completion for it. The job end
+reports set index 0 when no set was used.
+
+In the cycle ``sweep_unit_stop`` is high the sweep controller withdraws
+``sweep_seq_req_valid`` and ``sweep_fetch_req_valid`` without a transfer, and
+the sequencer and the fetch accept nothing.
 
 4.3 Sweep controller and sequencer
 ----------------------------------
