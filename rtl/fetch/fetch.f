@@ -1,0 +1,1 @@
+rtl/fetch/ryg_ref_fetch.sv

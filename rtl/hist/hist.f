@@ -1,0 +1,1 @@
+rtl/hist/ryg_hist_ram.sv
