@@ -820,8 +820,9 @@ per-read record slot are all ready.
 
 The block has two histogram sets. Each holds contexts A and B, of 256 bins and
 one above-range count each, all 32 bits wide. Bins and above-range counts
-saturate at 2^32 - 1, which sets the set's saturation flag, the completion's
-saturated bit and IRQ_STATUS.SATURATION.
+saturate at 2^32 - 1. An update that would carry a count past 2^32 - 1 sets
+the set's saturation flag, the completion's saturated bit and
+IRQ_STATUS.SATURATION. A count that reaches exactly 2^32 - 1 sets nothing.
 
 A set moves through these states:
 
