@@ -1,0 +1,181 @@
+// ============================================================================
+// phy_model.cpp
+// Digital NAND PHY model with command and read-data streams
+// ============================================================================
+
+#include "phy_model.h"
+
+#include "ryg_rls_regs.h"
+
+namespace tb {
+
+PhyModel::PhyModel(uint64_t seed, DieArray* dies, const uint64_t* cycle, ErrorLog* errors)
+    : rng_(mix_seed(seed, 0x706879ull)), dies_(dies), cycle_(cycle), errors_(errors) {}
+
+void PhyModel::error(const std::string& message) {
+  errors_->add("phy", format("cycle %llu: %s", static_cast<unsigned long long>(*cycle_),
+                             message.c_str()));
+}
+
+// ----------------------------------------------------------------------------
+// Outputs of this cycle
+// ----------------------------------------------------------------------------
+void PhyModel::prepare_beat() {
+  if (beat_offered_) return;
+  if (trailing_left_ > 0) {
+    beat_data_ = (*dies_)[target_].next_beat();
+    beat_last_ = false;
+    beat_offered_ = true;
+    return;
+  }
+  if (state_ != State::kDout || latency_left_ > 0) return;
+  if (beat_index_ > 0 && gap_probability > 0.0 && rng_.chance(gap_probability)) return;
+
+  beat_data_ = (*dies_)[target_].next_beat();
+  const int number = beat_index_ + 1;
+  if (active_fault_ == LengthFault::kEarly) beat_last_ = number == fault_beat_;
+  else if (active_fault_ == LengthFault::kLate) beat_last_ = number == beats_total_ + 1;
+  else beat_last_ = number == beats_total_;
+  beat_offered_ = true;
+}
+
+void PhyModel::drive(PhyOut& out) {
+  if (state_ == State::kWaitRb && (*dies_)[target_].ready()) state_ = State::kIdle;
+  if (state_ == State::kWait && wait_left_ == 0) state_ = State::kIdle;
+
+  prepare_beat();
+  out_cmd_ready_ = state_ == State::kIdle && trailing_left_ == 0;
+  out.cmd_ready = out_cmd_ready_;
+  out.data_valid = beat_offered_;
+  out.data = beat_offered_ ? beat_data_ : 0;
+  out.data_last = beat_offered_ && beat_last_;
+}
+
+// ----------------------------------------------------------------------------
+// Clock edge
+// ----------------------------------------------------------------------------
+void PhyModel::check_entry(uint32_t entry) {
+  const unsigned kind = RYG_PHY_ENTRY_KIND(entry);
+  const unsigned arg = RYG_PHY_ENTRY_ARG(entry);
+  if (kind == 7) error(format("reserved entry kind, entry %06X", entry));
+  if ((kind == RYG_PHY_CMD || kind == RYG_PHY_ADDR || kind == RYG_PHY_DIN) && (arg >> 8) != 0)
+    error(format("byte entry with arg[15:8] set, entry %06X", entry));
+  if (kind == RYG_PHY_DOUT && ((arg >> 12) != 0 || arg == 0 || arg > 2560))
+    error(format("DOUT length out of range, entry %06X", entry));
+  if (kind == RYG_PHY_WAIT_RB && arg != 0) error(format("WAIT_RB with arg, entry %06X", entry));
+}
+
+void PhyModel::accept(uint32_t entry) {
+  check_entry(entry);
+  const int kind = static_cast<int>(RYG_PHY_ENTRY_KIND(entry));
+  const unsigned arg = RYG_PHY_ENTRY_ARG(entry);
+  target_ = static_cast<int>(RYG_PHY_ENTRY_TARGET(entry));
+  entries.push_back({*cycle_, kind, target_, arg});
+  Die& die = (*dies_)[target_];
+
+  switch (kind) {
+    case RYG_PHY_CMD:
+      die.command(static_cast<uint8_t>(arg));
+      break;
+    case RYG_PHY_ADDR:
+      die.address(static_cast<uint8_t>(arg));
+      break;
+    case RYG_PHY_DIN:
+      die.data_in(static_cast<uint8_t>(arg));
+      break;
+    case RYG_PHY_DOUT: {
+      beats_total_ = static_cast<int>(arg & 0xFFF);
+      beat_index_ = 0;
+      latency_left_ = dout_latency > 1 ? dout_latency - 1 : 0;
+      state_ = State::kDout;
+      die.begin_dout(beats_total_);
+      PhyBurst burst;
+      burst.target = target_;
+      burst.entry = static_cast<int>(entries.size()) - 1;
+      burst.beats_asked = beats_total_;
+      burst.read = die.last_read();
+      bursts.push_back(burst);
+      active_fault_ = static_cast<int>(bursts.size()) - 1 == fault_burst_ ? fault_
+                                                                           : LengthFault::kNone;
+      break;
+    }
+    case RYG_PHY_WAIT:
+      wait_left_ = static_cast<int>(arg);
+      state_ = State::kWait;
+      break;
+    case RYG_PHY_WAIT_RB:
+      state_ = State::kWaitRb;
+      break;
+    default:
+      break;
+  }
+}
+
+void PhyModel::step(const PhyIn& in, bool in_reset) {
+  // Entry stream rules
+  if (in_reset && in.cmd_valid) error("phy_cmd_valid high in reset");
+  if (in.flush && in.cmd_valid) error("phy_cmd_valid high in a flush cycle");
+  if (last_valid_ && !last_transfer_ && !in_reset && !in.flush) {
+    if (!in.cmd_valid) error(format("entry %06X withdrawn without a flush", last_entry_));
+    else if (in.cmd_entry != last_entry_)
+      error(format("entry changed from %06X to %06X before its transfer", last_entry_,
+                   in.cmd_entry));
+  }
+
+  // Read data
+  if (!in_reset && !in.data_ready) ++ready_low_cycles;
+  if (beat_offered_) {
+    if (in.data_ready) {
+      beat_offered_ = false;
+      if (trailing_left_ > 0) {
+        --trailing_left_;
+        ++stray_beats_sent;
+      } else {
+        PhyBurst& burst = bursts.back();
+        if (burst.beats.empty()) burst.first_cycle = *cycle_;
+        burst.beats.push_back(beat_data_);
+        burst.last_cycle = *cycle_;
+        ++beat_index_;
+        if ((active_fault_ == LengthFault::kEarly && beat_index_ == fault_beat_) ||
+            (active_fault_ == LengthFault::kLate && beat_index_ == beats_total_))
+          burst.fault_cycle = *cycle_;
+        if (beat_last_) {
+          burst.complete = active_fault_ == LengthFault::kNone;
+          state_ = State::kIdle;
+        }
+      }
+    } else if (!in_reset) {
+      ++stall_cycles;
+    }
+  }
+
+  // Flush, a single cycle outside reset
+  if (in.flush && !in_reset) {
+    if (last_flush_) error("phy_flush high for more than one cycle outside reset");
+    flush_cycles.push_back(*cycle_);
+  }
+  last_flush_ = in.flush && !in_reset;
+  if (in.flush) {
+    if (state_ == State::kDout) {
+      bursts.back().flushed = true;
+      trailing_left_ = in_reset ? 0 : flush_trailing_beats;
+    }
+    if (in_reset) trailing_left_ = 0;
+    if (trailing_left_ == 0) beat_offered_ = false;
+    state_ = State::kIdle;
+    wait_left_ = 0;
+    for (int target = 0; target < kTargets; ++target) (*dies_)[target].flushed();
+  }
+
+  // Entry transfer
+  const bool transfer = in.cmd_valid && out_cmd_ready_ && !in.flush && !in_reset;
+  if (state_ == State::kWait && wait_left_ > 0) --wait_left_;
+  if (state_ == State::kDout && latency_left_ > 0) --latency_left_;
+  if (transfer) accept(in.cmd_entry);
+
+  last_valid_ = in.cmd_valid && !in_reset && !in.flush;
+  last_transfer_ = transfer;
+  last_entry_ = in.cmd_entry;
+}
+
+}  // namespace tb

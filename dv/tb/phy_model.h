@@ -1,0 +1,124 @@
+// ============================================================================
+// phy_model.h
+// Digital NAND PHY model with command and read-data streams
+// ============================================================================
+
+#ifndef PHY_MODEL_H
+#define PHY_MODEL_H
+
+#include <cstdint>
+#include <vector>
+
+#include "die_model.h"
+#include "tb_log.h"
+#include "tb_rng.h"
+
+namespace tb {
+
+struct PhyIn {
+  bool cmd_valid = false;
+  uint32_t cmd_entry = 0;
+  bool flush = false;
+  bool data_ready = false;
+};
+
+struct PhyOut {
+  bool cmd_ready = false;
+  bool data_valid = false;
+  uint64_t data = 0;
+  bool data_last = false;
+};
+
+struct PhyEntry {
+  uint64_t cycle = 0;
+  int kind = 0;
+  int target = 0;
+  unsigned arg = 0;
+};
+
+struct PhyBurst {
+  int target = 0;
+  int entry = 0;          // index in the entry log
+  int beats_asked = 0;
+  int read = -1;          // index in the die read log
+  std::vector<uint64_t> beats;
+  uint64_t first_cycle = 0;
+  uint64_t last_cycle = 0;
+  uint64_t fault_cycle = 0;  // transfer of the beat that breaks the length rule
+  bool complete = false;  // ended with its last beat
+  bool flushed = false;
+};
+
+enum class LengthFault { kNone, kEarly, kLate };
+
+class PhyModel {
+ public:
+  PhyModel(uint64_t seed, DieArray* dies, const uint64_t* cycle, ErrorLog* errors);
+
+  void drive(PhyOut& out);
+  void step(const PhyIn& in, bool in_reset);
+
+  // Options
+  double gap_probability = 0.0;     // idle cycle between two beats
+  int dout_latency = 1;             // cycles from DOUT accept to first beat
+  int flush_trailing_beats = 0;     // beats sent on after a flush
+  void inject_length_fault(int burst_number, LengthFault fault, int early_beat = 1) {
+    fault_burst_ = burst_number;
+    fault_ = fault;
+    fault_beat_ = early_beat;
+  }
+
+  // Beats presented while no DOUT is outstanding
+  void send_stray_beats(int beats) { trailing_left_ += beats; }
+
+  // Logs and figures
+  std::vector<PhyEntry> entries;
+  std::vector<PhyBurst> bursts;
+  std::vector<uint64_t> flush_cycles;   // flush cycles outside reset
+  uint64_t stall_cycles = 0;        // beat presented, data_ready low, outside reset
+  uint64_t ready_low_cycles = 0;    // data_ready low outside reset
+  uint64_t stray_beats_sent = 0;    // beats sent after a flush
+  bool busy() const { return state_ != State::kIdle || trailing_left_ > 0; }
+  bool in_dout() const { return state_ == State::kDout; }
+  int burst_beats_sent() const { return beat_index_; }
+
+ private:
+  enum class State { kIdle, kWait, kWaitRb, kDout };
+
+  void error(const std::string& message);
+  void check_entry(uint32_t entry);
+  void accept(uint32_t entry);
+  void prepare_beat();
+
+  Rng rng_;
+  DieArray* dies_;
+  const uint64_t* cycle_;
+  ErrorLog* errors_;
+
+  State state_ = State::kIdle;
+  int target_ = 0;
+  int wait_left_ = 0;
+  int latency_left_ = 0;
+  int beats_total_ = 0;
+  int beat_index_ = 0;
+  bool beat_ready_ = false;
+  uint64_t beat_data_ = 0;
+  bool beat_last_ = false;
+  bool beat_offered_ = false;
+  int trailing_left_ = 0;
+
+  int fault_burst_ = -1;
+  LengthFault fault_ = LengthFault::kNone;
+  int fault_beat_ = 1;
+  LengthFault active_fault_ = LengthFault::kNone;
+
+  bool last_flush_ = false;
+  bool last_valid_ = false;
+  bool last_transfer_ = false;
+  uint32_t last_entry_ = 0;
+  bool out_cmd_ready_ = false;
+};
+
+}  // namespace tb
+
+#endif

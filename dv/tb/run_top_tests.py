@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_top_tests.py
+# Runs the top-level test list against known issues
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+RESULT = re.compile(r"^RESULT (\S+) seed (\d+) (PASS|FAIL)(.*)$")
+FIGURE = re.compile(r"^figure (\S+) (\d+)")
+
+
+def read_lines(path):
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.split("#", 1)[0].strip()
+            if text:
+                yield number, text
+
+
+def parse_tests(path):
+    tests = []
+    for number, text in read_lines(path):
+        fields = text.split()
+        if len(fields) < 2 or not fields[1].isdigit() or \
+                not all(arg.startswith("+") for arg in fields[2:]):
+            raise ValueError(f"{path}:{number}: expected NAME SEED [+plusargs]")
+        tests.append((fields[0], int(fields[1]), fields[2:]))
+    return tests
+
+
+def parse_known(path):
+    known = {}
+    for number, text in read_lines(path):
+        fields = text.split(None, 1)
+        if len(fields) < 2:
+            raise ValueError(f"{path}:{number}: expected NAME REASON")
+        known[fields[0]] = fields[1]
+    return known
+
+
+def run_one(binary, log_dir, timeout, test):
+    name, seed, plusargs = test
+    log_path = os.path.join(log_dir, f"{name}_{seed}.log")
+    command = [binary, "--test", name, "--seed", str(seed)] + plusargs
+    started = time.monotonic()
+    try:
+        with open(log_path, "w", encoding="utf-8") as log:
+            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout, check=False).returncode
+        note = None
+    except subprocess.TimeoutExpired:
+        code, note = -1, f"timed out after {timeout} s"
+    except OSError as error:
+        code, note = -1, str(error)
+    seconds = time.monotonic() - started
+
+    result, detail, figures = None, "", {}
+    if os.path.exists(log_path):
+        with open(log_path, encoding="utf-8", errors="replace") as log:
+            for line in log:
+                match = RESULT.match(line.strip())
+                if match and match.group(1) == name:
+                    result, detail = match.group(3), match.group(4).strip()
+                figure = FIGURE.match(line.strip())
+                if figure:
+                    figures[figure.group(1)] = int(figure.group(2))
+    passed = result == "PASS" and code == 0
+    if not passed and not detail:
+        detail = note or f"exit code {code}, no result line"
+    return name, seed, passed, detail, seconds, figures, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("binary")
+    parser.add_argument("tests")
+    parser.add_argument("known")
+    parser.add_argument("log_dir")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1800)
+    args = parser.parse_args()
+
+    try:
+        tests = parse_tests(args.tests)
+        known = parse_known(args.known)
+    except (OSError, ValueError) as error:
+        print(f"FAIL test list: {error}")
+        return 1
+    if not tests:
+        print("FAIL test list is empty")
+        return 1
+    os.makedirs(args.log_dir, exist_ok=True)
+
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, args.binary, args.log_dir, args.timeout, test)
+                   for test in tests]
+        for future in futures:
+            name, seed, passed, detail, seconds, figures, log_path = future.result()
+            outcomes.append((name, passed, figures))
+            if passed and name in known:
+                print(f"PASS {name} seed {seed} ({seconds:.0f} s), listed as a known issue: fixed")
+            elif passed:
+                print(f"PASS {name} seed {seed} ({seconds:.0f} s)")
+            elif name in known:
+                print(f"KNOWN {name} seed {seed}: {detail} [{known[name]}]")
+            else:
+                print(f"FAIL {name} seed {seed}: {detail} (log {log_path})")
+            sys.stdout.flush()
+
+    failed = sum(1 for name, passed, _ in outcomes if not passed and name not in known)
+    known_failed = sum(1 for name, passed, _ in outcomes if not passed and name in known)
+    fixed = sum(1 for name, passed, _ in outcomes if passed and name in known)
+    passed = sum(1 for _, ok, _ in outcomes if ok)
+    stalls = max((f.get("stall_cycles", 0) for _, _, f in outcomes), default=0)
+    gap = max((f.get("last_beat_to_next_level", 0) for _, _, f in outcomes), default=0)
+    print(f"top tests: {len(outcomes)} run, {passed} passed, {failed} failed, "
+          f"{known_failed} known issues, {fixed} fixed")
+    print(f"largest stall count {stalls} (target 0), largest last-beat-to-next-level gap "
+          f"{gap} cycles (target 16)")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
