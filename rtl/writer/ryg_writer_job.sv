@@ -437,7 +437,7 @@ module ryg_writer_job
   always_comb begin
     job_header              = '0;
     job_header.job_id       = job_q.job_id;
-    job_header.status       = status_q;
+    job_header.status       = ((status_q == StatusOk) && error_q) ? StatusAxiWriteError : status_q;
     job_header.set_index    = job_q.set_index;
     job_header.set_used     = job_q.set_used;
     job_header.held         = job_q.held;

@@ -479,6 +479,7 @@ module tb_writer;
   // ---------------------------------------------------------------------------
   logic [63:0] expected          [longint unsigned];
   bit          forbidden         [longint unsigned];
+  logic [63:0] alternative       [longint unsigned];
   bit          abort_seen = 1'b0;
 
   task automatic expect_beat(input longint unsigned addr, input logic [63:0] data);
@@ -565,6 +566,11 @@ module tb_writer;
     end
     for (int unsigned index = 0; index < JobBeats; index++) begin
       expect_beat(job.result_base + 8 * index, beat[index]);
+    end
+    // An error response that came back before the record was formed shows in its status
+    if (job.status == StatusOk) begin
+      alternative[job.result_base] = (beat[0] & ~(64'hF << 16))
+                                   | (longint'(StatusAxiWriteError) << 16);
     end
   endtask
 
@@ -748,6 +754,7 @@ module tb_writer;
     memory_writes.delete();
     expected.delete();
     forbidden.delete();
+    alternative.delete();
     abort_seen = 1'b0;
     error_responses = 0;
     releases = 0;
@@ -916,7 +923,9 @@ module tb_writer;
       if (forbidden.exists(addr) || !expected.exists(addr)) begin
         $fatal(1, "%s: unexpected write at %h", cfg.name, addr);
       end
-      if (memory[addr] !== expected[addr]) begin
+      if ((memory[addr] !== expected[addr]) && !(alternative.exists(
+              addr
+          ) && (error_responses != 0) && (memory[addr] === alternative[addr]))) begin
         $fatal(1, "%s: %h holds %h, expected %h", cfg.name, addr, memory[addr], expected[addr]);
       end
       if (memory_writes[addr] != 1) begin
