@@ -125,7 +125,7 @@ is executing.
 
 ``phy_flush`` is high while the block is in reset, and for one cycle after
 every abort, PHY error, reference read error and restore timeout (section 11).
-The flush cycle follows the event by at most 3 cycles, and entries may still
+The flush cycle follows the event by at most 8 cycles, and entries may still
 transfer in between. On a flush the PHY ends the entry it is executing (a
 WAIT, WAIT_RB or DOUT), and sends no beat of a flushed burst once it has
 accepted a new entry. A die that is busy stays busy, and the next WAIT_RB

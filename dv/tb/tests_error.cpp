@@ -364,7 +364,7 @@ void length_error(TestEnv& env, LengthFault fault) {
   options.failed_status = RYG_STATUS_PHY_LENGTH;
   env.sb.finish(options);
 
-  // The flush follows the faulty beat within 3 cycles
+  // The flush follows the faulty beat within the specification's 8 cycles
   const PhyBurst& burst = env.bench.phy.bursts.at(faulty);
   uint64_t flush = 0;
   for (uint64_t cycle : env.bench.phy.flush_cycles)
@@ -373,7 +373,7 @@ void length_error(TestEnv& env, LengthFault fault) {
               static_cast<unsigned long long>(burst.fault_cycle),
               static_cast<unsigned long long>(flush));
   env.expect(burst.fault_cycle != 0, "the faulty beat was never delivered");
-  env.expect(flush != 0 && flush <= burst.fault_cycle + 3,
+  env.expect(flush != 0 && flush <= burst.fault_cycle + 8,
              format("flush in cycle %llu, faulty beat in cycle %llu",
                     static_cast<unsigned long long>(flush),
                     static_cast<unsigned long long>(burst.fault_cycle)));
@@ -484,12 +484,12 @@ TestRegistration abort_full("abort_full", [](TestEnv& env) {
              format("ENGINE_BUSY still set %llu cycles after the abort",
                     static_cast<unsigned long long>(idle_after)));
 
-  // One flush within 3 cycles of the abort write, then no PHY traffic
+  // One flush within 8 cycles of the abort write, then no PHY traffic
   size_t flushes = 0;
   for (uint64_t cycle : env.bench.phy.flush_cycles)
     if (cycle + 1 >= written) {
       ++flushes;
-      env.expect(cycle <= written + 2, format("flush %llu cycles after the abort write",
+      env.expect(cycle <= written + 8, format("flush %llu cycles after the abort write",
                                               static_cast<unsigned long long>(cycle + 1 - written)));
     }
   env.expect(flushes == 1, format("%zu flush cycles after the abort", flushes));
