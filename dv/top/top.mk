@@ -30,6 +30,7 @@ TB_MODELS  := $(TB_DIR)/die_model.cpp $(TB_DIR)/phy_model.cpp $(TB_DIR)/axi_memo
 # Verilated harness
 # -----------------------------------------------------------------------------
 $(TOP_TB): $(TB_SOURCES) $(TB_MODEL) $(TB_HEADERS) $(TB_RTL)
+	mkdir -p $(TOP_BUILD)
 	$(VERILATE) --cc --exe --build -j 2 --assert -Wno-fatal --x-assign unique \
 	  --x-initial unique -O2 --top-module ryg_rls_top -f rtl/ryg_rls.f -f rtl/chk/chk.f \
 	  --Mdir $(TOP_BUILD) -o ryg_rls_tb -CFLAGS "$(TB_CFLAGS)" \
