@@ -140,6 +140,8 @@ module ryg_rls_top
   logic                                 dlt_regs_stray_beat;
   logic                                 dlt_regs_stall;
   logic                                 seq_regs_dout_hold;
+  logic                                 seq_regs_restore_pending;
+  logic                                 regs_seq_restore_discard;
 
   // Queue and sweep controller
   logic                                 queue_sweep_job_valid;
@@ -303,7 +305,9 @@ module ryg_rls_top
       .dlt_regs_read_done            (dlt_regs_read_done),
       .dlt_regs_stray_beat           (dlt_regs_stray_beat),
       .dlt_regs_stall                (dlt_regs_stall),
-      .seq_regs_dout_hold            (seq_regs_dout_hold)
+      .seq_regs_dout_hold            (seq_regs_dout_hold),
+      .seq_regs_restore_pending      (seq_regs_restore_pending),
+      .regs_seq_restore_discard      (regs_seq_restore_discard)
   );
 
   ryg_job_queue u_queue (
@@ -412,7 +416,9 @@ module ryg_rls_top
       .dlt_seq_burst_busy            (dlt_seq_burst_busy),
       .dlt_seq_beat                  (dlt_seq_beat),
       .seq_regs_busy                 (seq_regs_busy),
-      .seq_regs_dout_hold            (seq_regs_dout_hold)
+      .seq_regs_dout_hold            (seq_regs_dout_hold),
+      .seq_regs_restore_pending      (seq_regs_restore_pending),
+      .regs_seq_restore_discard      (regs_seq_restore_discard)
   );
 
   // ---------------------------------------------------------------------------

@@ -79,7 +79,11 @@ module ryg_apb_regs
     input logic dlt_regs_read_done,
     input logic dlt_regs_stray_beat,
     input logic dlt_regs_stall,
-    input logic seq_regs_dout_hold
+    input logic seq_regs_dout_hold,
+
+    // Pending restore
+    input  logic seq_regs_restore_pending,
+    output logic regs_seq_restore_discard
 );
 
   // ---------------------------------------------------------------------------
@@ -161,6 +165,7 @@ module ryg_apb_regs
   localparam int unsigned CmdClearCounters = 4;
   localparam int unsigned CmdReleaseSet0 = 5;
   localparam int unsigned CmdReleaseSet1 = 6;
+  localparam int unsigned CmdDiscardRestore = 7;
 
   // Interrupt causes
   localparam int unsigned IrqCount = 5;
@@ -187,7 +192,8 @@ module ryg_apb_regs
     logic [4:0] comp_count;
     logic [3:0] reserved_15_12;
     logic [3:0] desc_count;
-    logic [1:0] reserved_7_6;
+    logic       reserved_7;
+    logic       restore_pending;
     logic       job_active;
     logic       comp_valid;
     logic       queue_full;
@@ -229,6 +235,7 @@ module ryg_apb_regs
   logic                                                resume_q;
   logic                                                abort_q;
   logic            [    SetCount-1:0]                  release_q;
+  logic                                                discard_q;
   logic                                                table_write_valid_q;
   logic                                                table_read_valid_q;
   table_write_t                                        table_request_q;
@@ -295,6 +302,7 @@ module ryg_apb_regs
     status_word.queue_full = queue_regs_full;
     status_word.comp_valid = queue_regs_cmpl_valid;
     status_word.job_active = queue_regs_job_active;
+    status_word.restore_pending = seq_regs_restore_pending;
     status_word.desc_count = queue_regs_desc_count;
     status_word.comp_count = queue_regs_cmpl_count;
     status_word.set0_state = hist_regs_set_state[0];
@@ -411,7 +419,8 @@ module ryg_apb_regs
   assign writable = (region_core && core_writable) || desc_hit || table_hit;
   assign strobes_full = (apb_pstrb == '1);
   assign cmd_multiple = ((apb_pwdata & (apb_pwdata - 1'b1)) != '0);
-  assign tables_locked = queue_regs_job_active || (queue_regs_desc_count != '0);
+  assign tables_locked = queue_regs_job_active || (queue_regs_desc_count != '0)
+                         || seq_regs_restore_pending;
   assign push_refused = aligned && cmd_hit && apb_pwrite && strobes_full && !cmd_multiple
                         && apb_pwdata[CmdPush] && queue_regs_full;
 
@@ -609,6 +618,7 @@ module ryg_apb_regs
       resume_q  <= 1'b0;
       abort_q   <= 1'b0;
       release_q <= '0;
+      discard_q <= 1'b0;
     end else begin
       push_q       <= cmd_commit && apb_pwdata[CmdPush];
       pop_q        <= cmd_commit && apb_pwdata[CmdPop];
@@ -616,6 +626,7 @@ module ryg_apb_regs
       abort_q      <= cmd_commit && apb_pwdata[CmdAbort];
       release_q[0] <= cmd_commit && apb_pwdata[CmdReleaseSet0];
       release_q[1] <= cmd_commit && apb_pwdata[CmdReleaseSet1];
+      discard_q    <= cmd_commit && apb_pwdata[CmdDiscardRestore] && !queue_regs_job_active;
     end
   end
 
@@ -624,6 +635,7 @@ module ryg_apb_regs
   assign regs_queue_resume = resume_q;
   assign regs_engine_abort = abort_q;
   assign regs_hist_release = release_q;
+  assign regs_seq_restore_discard = discard_q;
 
   // ---------------------------------------------------------------------------
   // Descriptor staging and watchdog

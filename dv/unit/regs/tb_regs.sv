@@ -50,6 +50,7 @@ module tb_regs;
   localparam int unsigned CmdClearCounters = 4;
   localparam int unsigned CmdReleaseSet0 = 5;
   localparam int unsigned CmdReleaseSet1 = 6;
+  localparam int unsigned CmdDiscardRestore = 7;
 
   localparam int unsigned IrqCompletion = 0;
   localparam int unsigned IrqOverflow = 1;
@@ -64,6 +65,7 @@ module tb_regs;
   localparam int unsigned StatusQueueFull = 3;
   localparam int unsigned StatusCompValid = 4;
   localparam int unsigned StatusJobActive = 5;
+  localparam int unsigned StatusRestorePending = 6;
 
   localparam int unsigned DescWords = 12;
   localparam int unsigned QueueDepth = 8;
@@ -146,6 +148,9 @@ module tb_regs;
   logic                              dlt_regs_stray_beat = 1'b0;
   logic                              dlt_regs_stall = 1'b0;
   logic                              seq_regs_dout_hold = 1'b0;
+  logic                              seq_regs_restore_pending = 1'b0;
+  logic                              regs_seq_restore_discard;
+  int unsigned                       count_discard = 0;
 
   logic                              queue_sweep_job_valid;
   desc_t                             queue_sweep_job;
@@ -211,7 +216,9 @@ module tb_regs;
       .dlt_regs_read_done            (dlt_regs_read_done),
       .dlt_regs_stray_beat           (dlt_regs_stray_beat),
       .dlt_regs_stall                (dlt_regs_stall),
-      .seq_regs_dout_hold            (seq_regs_dout_hold)
+      .seq_regs_dout_hold            (seq_regs_dout_hold),
+      .seq_regs_restore_pending      (seq_regs_restore_pending),
+      .regs_seq_restore_discard      (regs_seq_restore_discard)
   );
 
   ryg_job_queue u_queue (
@@ -899,7 +906,7 @@ module tb_regs;
         + count_release[1];
     reg_expect(AddrCmd, 32'h0);
     reg_write(AddrCmd, 32'h0);
-    reg_write(AddrCmd, 32'h0000_0080);
+    reg_write(AddrCmd, 32'h0000_0100);
     reg_write(AddrCmd, 32'h8000_0000);
     foreach (multi[i]) begin
       reg_write_refused(AddrCmd, multi[i]);
@@ -1590,7 +1597,35 @@ module tb_regs;
     table_write_expect(AddrTemplate, TableTemplate, 0, 1'b0, 32'h0000_A5A5, field_mask(15, 0));
     command(CmdPop);
     irq_clear_all();
+
+    // A pending restore shows in STATUS and locks the tables until it is discarded
+    writes_before = count_table_write;
+    seq_regs_restore_pending = 1'b1;
+    status_read(value);
+    if (!value[StatusRestorePending]) $fatal(1, "STATUS does not show the pending restore");
+    reg_write_refused(AddrTemplate, 32'h0000_3333);
+    reg_write_refused(AddrLevel, 32'h0000_3333);
+    if (count_table_write != writes_before) $fatal(1, "table write while a restore is pending");
+    push_job(16'h0701);
+    take_expect(16'h0701);
+    command(CmdDiscardRestore);
+    wait_cycles(2);
+    if (count_discard != 0) $fatal(1, "discard taken while a job is active");
+    writer_post(random_cmpl(16'h0701, StatusOk));
+    command(CmdPop);
+    command(CmdDiscardRestore);
+    wait_cycles(2);
+    if (count_discard != 1) $fatal(1, "%0d discard pulses, expected 1", count_discard);
+    seq_regs_restore_pending = 1'b0;
+    status_read(value);
+    if (value[StatusRestorePending]) $fatal(1, "STATUS still shows a pending restore");
+    table_write_expect(AddrTemplate, TableTemplate, 0, 1'b0, 32'h0000_5A5A, field_mask(15, 0));
+    irq_clear_all();
   endtask
+
+  always @(posedge clk) begin
+    if (regs_seq_restore_discard) count_discard++;
+  end
 
   // ---------------------------------------------------------------------------
   // Histogram and above-range reads
