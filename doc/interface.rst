@@ -605,6 +605,11 @@ target. For a job it runs, in order:
    level-change template with offset 0, followed by the job-end template of
    the mode.
 
+A DIN_OFFSET entry carries the encoded offset of its request. In a level
+change it is the read's offset, in a restore offset 0 in the restored level's
+encoding, and in a start or end template offset 0 in the job level's
+encoding.
+
 The sequencer may present the first entries of the next read while a DOUT
 burst is still running, so the gap between the last beat of one read and the
 first entry of the next level is set by the PHY. In bisecting order the next
@@ -738,8 +743,9 @@ are counted in CNT_DOUT_HOLD.
 
 When WATCHDOG is not zero, the sequencer counts the cycles in which an entry
 is presented and not accepted, or a DOUT burst is outstanding with no beat
-arriving. The count restarts on every accepted entry and every beat. When it
-reaches WATCHDOG the job ends with PHY_TIMEOUT.
+arriving. The count restarts on every accepted entry, every beat and every
+stop. When it reaches WATCHDOG the job ends with PHY_TIMEOUT. A WATCHDOG value
+lowered below the running count expires at the next stalled cycle.
 
 8.4 Target and address bytes
 ----------------------------
@@ -772,7 +778,8 @@ job run, and that job starts with the restore again. An abort while the queue
 is halted flushes the queued jobs and leaves HALTED set.
 
 An abort or error that meets a restore stops it. The restore stays pending
-unless its last entry had already been accepted.
+unless its last entry had already been accepted. An entry that transfers in
+the cycle of a stop counts as accepted.
 
 9. Page delta engine
 ====================

@@ -20,6 +20,7 @@ Registers           ``ryg_apb_regs``                  regs
 Job queue           ``ryg_job_queue``                 queue
 Sweep controller    ``ryg_sweep_ctrl``                sweep
 Command sequencer   ``ryg_cmd_seq``,                  seq
+                    ``ryg_feature_table``,
                     ``ryg_offset_encode``
 Page delta engine   ``ryg_delta_engine``,             dlt
                     ``ryg_popcount64``
