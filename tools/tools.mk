@@ -6,7 +6,7 @@
 GATESYN      ?= gatesyn
 SIM_VERILATE ?= poppy verilate
 
-.PHONY: elab test-top-sim
+.PHONY: elab test-top-sim synth
 
 # -----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
@@ -19,3 +19,40 @@ elab:
 # -----------------------------------------------------------------------------
 test-top-sim:
 	$(MAKE) test-top VERILATE="$(SIM_VERILATE)" TOP_BUILD=$(BUILD)/top-sim
+
+# -----------------------------------------------------------------------------
+# Full-size synthesis with the SRAM macros, timed at the slow corner
+# -----------------------------------------------------------------------------
+SYNTH_DIR     ?= $(BUILD)/synth
+SYNTH_SDC     ?= syn/$(TOP).sdc
+SYNTH_THREADS ?= 4
+SYNTH_EFFORT  ?= medium
+SYNTH_DERATE  ?= 1.05
+SYNTH_DEFINES := RYG_SRAM_MACROS
+SYNTH_EXTRA   := rtl/common/ryg_sram_macro.sv
+
+# Warnings that stop the target: constraints that were not run or reach no
+# clock, latches, several assigns, undriven signals, loops and open inputs
+SYNTH_STOP_CODES := SDC-002|SDC-003|SDC-006|SV-226|SV-227|SV-249|WIR-001|WIR-003|WIR-004
+
+# Setup slack of the layout estimate, from note FLOW-040 (negative if missed)
+SYNTH_SLACK_SED := -e 's/.*\[FLOW-040\].* is met with \([0-9.]*\) ns to spare.*/\1/p' \
+                   -e 's/.*\[FLOW-040\].* is missed by \([0-9.]*\) ns.*/-\1/p'
+
+synth:
+	@test -n "$(PDK_ROOT)" || { echo "synth: PDK_ROOT is not set" >&2; exit 2; }
+	@mkdir -p $(SYNTH_DIR)
+	@$(GATESYN) tools/synth.tcl top $(TOP) filelist $(RTL_F) extra "$(SYNTH_EXTRA)" \
+	  define "$(SYNTH_DEFINES)" reset rst_n sdc $(SYNTH_SDC) out $(SYNTH_DIR) \
+	  threads $(SYNTH_THREADS) effort $(SYNTH_EFFORT) derate $(SYNTH_DERATE) \
+	  > $(SYNTH_DIR)/synth.log 2>&1; status=$$?; cat $(SYNTH_DIR)/synth.log; \
+	  if [ $$status -ne 0 ]; then echo "synth: failed, status $$status" >&2; exit 1; fi
+	@! grep -E "\[($(SYNTH_STOP_CODES))\]" $(SYNTH_DIR)/synth.log \
+	  || { echo "synth: the log holds the warnings above" >&2; exit 1; }
+	@slack=$$(sed -n $(SYNTH_SLACK_SED) $(SYNTH_DIR)/synth.log); \
+	  line=$$(printf "%-36s %s" "Setup slack, layout estimate (ns)" "$$slack"); \
+	  echo "$$line"; echo "$$line" >> $(SYNTH_DIR)/summary.txt; \
+	  case "$$slack" in \
+	    "") echo "synth: no setup slack in the log" >&2; exit 1 ;; \
+	    -*) echo "synth: negative setup slack at the slow corner" >&2; exit 1 ;; \
+	  esac
