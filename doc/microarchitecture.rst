@@ -13,24 +13,23 @@ Rayong-RLS microarchitecture
 The top level, ``ryg_rls_top``, only instantiates the units below and connects
 them by name. Every unit runs on ``clk`` and the synchronized reset.
 
-=================== ================================= =========================
-Unit                Modules                           Short name in signals
-=================== ================================= =========================
-Registers           ``ryg_apb_regs``                  regs
-Job queue           ``ryg_job_queue``                 queue
-Sweep controller    ``ryg_sweep_ctrl``                sweep
-Command sequencer   ``ryg_cmd_seq``,                  seq
-                    ``ryg_feature_table``,
+=================== ========================================= ===========
+Unit                Modules                                   Short name
+=================== ========================================= ===========
+Registers           ``ryg_apb_regs``                          regs
+Job queue           ``ryg_job_queue``                         queue
+Sweep controller    ``ryg_sweep_ctrl`` and its parts          sweep
+Command sequencer   ``ryg_cmd_seq``, ``ryg_feature_table``,   seq
                     ``ryg_offset_encode``
-Page delta engine   ``ryg_delta_engine``,             dlt
-                    ``ryg_popcount64``
-Histogram RAM       ``ryg_hist_ram``                  hist
-LLR and valley      ``ryg_llr_valley``, ``ryg_log2``  llr
-Reference fetch     ``ryg_ref_fetch``                 fetch
-Result writer       ``ryg_result_writer``             wr
-Shared wrappers     ``ryg_ram_1p``, ``ryg_sram_macro``,
+Page delta engine   ``ryg_delta_engine`` and its parts,       dlt
+                    ``ryg_popcount64``, ``ryg_delta_pkg``
+Histogram RAM       ``ryg_hist_ram``                          hist
+LLR and valley      ``ryg_llr_valley``, ``ryg_log2``          llr
+Reference fetch     ``ryg_ref_fetch``                         fetch
+Result writer       ``ryg_result_writer`` and its parts       wr
+Shared wrappers     ``ryg_ram_1p``, ``ryg_sram_macro``,       none
                     ``ryg_fifo``, ``ryg_reset_sync``
-=================== ================================= =========================
+=================== ========================================= ===========
 
 2. Naming
 =========
