@@ -1061,6 +1061,39 @@ the valley, to the completion entry. The LLR registers hold the results of the
 latest LLR pass until the next pass starts, and are zero after reset. The job
 record is the copy kept for each job.
 
+14.4 Log2 conversion
+--------------------
+
+A region sum ``x`` of up to 40 bits is written as ``2^k (1 + f)``, with ``k``
+the position of its leading one and ``f`` the bits below it, of which the
+leading 16 are kept. The integer part of the result is ``k``. The fraction is
+``T[i] + D[i] t + C[i, j]``, where ``i`` is the leading 4 bits of ``f``, ``t``
+the next 12 bits as a fraction of a segment, and ``j`` the leading 4 bits of
+``t``. The result carries 16 fraction bits, and the LLR is the difference of
+two results rounded to 8 fraction bits.
+
+The tables are listed below.
+
+============== ============ ==========================================================
+Table          Size         Contents
+============== ============ ==========================================================
+Segment base   16 x 16 bits ``T[i] = log2(1 + i/16)``, rounded to 16 fraction bits
+Segment step   16 x 13 bits ``D[i] = T[i+1] - T[i]``
+Correction     256 x 6 bits Error of the interpolation at the centre of
+                            sub-interval ``j`` of segment ``i``
+============== ============ ==========================================================
+
+The linear interpolation alone is off by at most ``h^2 / (8 ln 2)``, with
+``h = 1/16``, which is 7.0e-4. The correction leaves the error of the curve
+inside a sub-interval, at most ``h^2 / (64 ln 2)`` (8.8e-5). Dropping the
+mantissa bits beyond 16 adds at most ``2^-16 / ln 2`` (2.2e-5), and each table
+value is rounded to half of ``2^-16``. A log2 is therefore within 1.5e-4, an
+LLR within 3.0e-4 before its rounding and within 2.3e-3 after it, well inside
+the 1/16 that is required. The table-lookup scheme follows Haselman, A
+Comparison of Floating Point and Logarithmic Number Systems on FPGAs,
+section 4.5, where the fraction comes from a ROM indexed by the mantissa and a
+second small ROM holds the correction of an approximation.
+
 15. Meeting requests
 ====================
 
