@@ -122,10 +122,15 @@ module ryg_hist_ram
   hist_update_t                                    rmw_update_q;
   logic                                            rmw_set_q;
   logic                                            rmw_above;
+  logic            [   SetCount-1:0]               rmw_above_s2_q;
+  logic            [   SetCount-1:0]               rmw_bank_s2_q;
   bin_pair_t                                       rmw_old_s2;
   logic            [      BinBits:0]               rmw_sum_a_s2;
   logic            [      BinBits:0]               rmw_sum_b_s2;
   bin_pair_t                                       rmw_sum_s3_q;
+  logic                                            rmw_carry_a_s3_q;
+  logic                                            rmw_carry_b_s3_q;
+  bin_pair_t                                       rmw_result_s3;
   logic                                            rmw_saturate_s3_q;
   logic                                            saturated_pulse_q;
   logic                                            saturated_owned_q;
@@ -352,17 +357,39 @@ module ryg_hist_ram
     end
   end
 
-  // Saturating add
-  assign rmw_old_s2   = rmw_above ? above_q[rmw_set_q] : bank_word_q[rmw_set_q];
+  // Word choice, decoded in s1
+  always_ff @(posedge clk) begin
+    if (rmw_valid_s1_q) begin
+      for (int unsigned set = 0; set < SetCount; set++) begin
+        rmw_above_s2_q[set] <= rmw_above && (rmw_set_q == 1'(set));
+        rmw_bank_s2_q[set]  <= !rmw_above && (rmw_set_q == 1'(set));
+      end
+    end
+  end
+
+  always_comb begin
+    rmw_old_s2 = '0;
+    for (int unsigned set = 0; set < SetCount; set++) begin
+      rmw_old_s2 = rmw_old_s2 | (rmw_above_s2_q[set] ? above_q[set] : '0)
+                 | (rmw_bank_s2_q[set] ? bank_word_q[set] : '0);
+    end
+  end
+
+  // Saturating add, with the saturation applied to the s3 word
   assign rmw_sum_a_s2 = {1'b0, rmw_old_s2.a} + (BinBits + 1)'(rmw_update_q.add_a);
   assign rmw_sum_b_s2 = {1'b0, rmw_old_s2.b} + (BinBits + 1)'(rmw_update_q.add_b);
 
   always_ff @(posedge clk) begin
     if (rmw_valid_s2_q) begin
-      rmw_sum_s3_q.a <= rmw_sum_a_s2[BinBits] ? BinMax : rmw_sum_a_s2[BinBits-1:0];
-      rmw_sum_s3_q.b <= rmw_sum_b_s2[BinBits] ? BinMax : rmw_sum_b_s2[BinBits-1:0];
+      rmw_sum_s3_q.a   <= rmw_sum_a_s2[BinBits-1:0];
+      rmw_sum_s3_q.b   <= rmw_sum_b_s2[BinBits-1:0];
+      rmw_carry_a_s3_q <= rmw_sum_a_s2[BinBits];
+      rmw_carry_b_s3_q <= rmw_sum_b_s2[BinBits];
     end
   end
+
+  assign rmw_result_s3.a = rmw_carry_a_s3_q ? BinMax : rmw_sum_s3_q.a;
+  assign rmw_result_s3.b = rmw_carry_b_s3_q ? BinMax : rmw_sum_s3_q.b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,7 +410,7 @@ module ryg_hist_ram
         if (acquire_take && (acquire_set == 1'(set))) begin
           above_q[set] <= '0;
         end else if (rmw_valid_s3_q && rmw_above && (rmw_set_q == 1'(set))) begin
-          above_q[set] <= rmw_sum_s3_q;
+          above_q[set] <= rmw_result_s3;
         end
       end
     end
@@ -564,7 +591,7 @@ module ryg_hist_ram
       end
     end
 
-    assign bank_write_data[set] = bank_update_write[set] ? WordBits'(rmw_sum_s3_q) : '0;
+    assign bank_write_data[set] = bank_update_write[set] ? WordBits'(rmw_result_s3) : '0;
 
     ryg_ram_1p #(
         .Depth(BinCount),

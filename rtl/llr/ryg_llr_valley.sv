@@ -31,6 +31,8 @@ module ryg_llr_valley
   localparam int unsigned PairSumBits = BinBits + 1;
   localparam int unsigned WindowMax = 7;
   localparam int unsigned MovingBits = PairSumBits + 3;
+  localparam int unsigned MovingLowBits = MovingBits / 2;
+  localparam int unsigned MovingHighBits = MovingBits - MovingLowBits;
   localparam int unsigned WideLevelBits = 11;
   localparam int unsigned RegionBits = 3;
   localparam int unsigned ConvCount = 2 * RegionCount;
@@ -130,15 +132,32 @@ module ryg_llr_valley
   // ===========================================================================
   // Responses
   // ===========================================================================
-  logic               response_valid;
-  logic               response_last;
-  logic               response_above;
-  logic [BinBits-1:0] response_a;
-  logic [BinBits-1:0] response_b;
+  logic                    hist_valid_q;
+  bin_pair_t               hist_pair_q;
+  logic                    response_valid;
+  logic                    response_last;
+  logic                    response_above;
+  logic      [BinBits-1:0] response_a;
+  logic      [BinBits-1:0] response_b;
 
-  assign response_valid = hist_llr_read_data_valid && (state_q != StDrain);
-  assign response_a     = hist_llr_read_data.a;
-  assign response_b     = hist_llr_read_data.b;
+  // Bin pairs are registered on arrival, because the histogram RAM chooses the word late
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_valid_q <= 1'b0;
+    end else begin
+      hist_valid_q <= hist_llr_read_data_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hist_llr_read_data_valid) begin
+      hist_pair_q <= hist_llr_read_data;
+    end
+  end
+
+  assign response_valid = hist_valid_q && (state_q != StDrain);
+  assign response_a     = hist_pair_q.a;
+  assign response_b     = hist_pair_q.b;
   assign response_above = (state_q == StRegion) && (response_index_q == level_count_q);
   assign response_last  = ({1'b0, response_index_q} + 1'b1 == issue_total);
 
@@ -205,25 +224,32 @@ module ryg_llr_valley
   // ===========================================================================
   // Valley pass: moving sum over the window, then the minimum in range
   // ===========================================================================
-  logic        [            2:0] half_width;
-  logic                          pad_active_q;
-  logic        [            2:0] pad_count_q;
-  logic                          element_valid;
-  logic        [PairSumBits-1:0] element_value;
-  logic        [PairSumBits-1:0] window_q         [WindowMax];
-  logic        [PairSumBits-1:0] leaving_value;
-  logic                          diff_valid_s1;
-  logic signed [ MovingBits-1:0] diff_s1;
-  logic        [    IndexBits:0] element_index_q;
-  logic        [    IndexBits:0] diff_index_s1;
-  logic                          moving_valid_s2;
-  logic        [ MovingBits-1:0] moving_sum_s2;
-  logic        [    IndexBits:0] moving_index_s2;
-  logic        [ MovingBits-1:0] valley_sum_q;
-  logic        [  IndexBits-1:0] valley_index_q;
-  logic                          valley_found_q;
-  logic        [    IndexBits:0] center_index;
-  logic                          valley_pass_done;
+  logic        [               2:0] half_width;
+  logic                             pad_active_q;
+  logic        [               2:0] pad_count_q;
+  logic                             element_valid;
+  logic        [   PairSumBits-1:0] element_value;
+  logic        [   PairSumBits-1:0] window_q         [WindowMax];
+  logic        [   PairSumBits-1:0] leaving_value;
+  logic                             diff_valid_s1;
+  logic signed [    MovingBits-1:0] diff_s1;
+  logic        [       IndexBits:0] element_index_q;
+  logic        [       IndexBits:0] diff_index_s1;
+  logic                             moving_valid_s2;
+  logic        [ MovingLowBits-1:0] moving_low_s2;
+  logic                             moving_carry_s2;
+  logic        [MovingHighBits-1:0] diff_high_s2;
+  logic        [       IndexBits:0] moving_index_s2;
+  logic                             moving_valid_s3;
+  logic        [ MovingLowBits-1:0] moving_low_s3;
+  logic        [MovingHighBits-1:0] moving_high_s3;
+  logic        [    MovingBits-1:0] moving_sum_s3;
+  logic        [       IndexBits:0] moving_index_s3;
+  logic        [    MovingBits-1:0] valley_sum_q;
+  logic        [     IndexBits-1:0] valley_index_q;
+  logic                             valley_found_q;
+  logic        [       IndexBits:0] center_index;
+  logic                             valley_pass_done;
 
   assign half_width    = {1'b0, req_q.valley_width};
   assign element_valid = ((state_q == StValley) && response_valid) || pad_active_q;
@@ -274,9 +300,11 @@ module ryg_llr_valley
     if (!rst_n) begin
       diff_valid_s1   <= 1'b0;
       moving_valid_s2 <= 1'b0;
+      moving_valid_s3 <= 1'b0;
     end else begin
       diff_valid_s1   <= element_valid && (state_q == StValley);
       moving_valid_s2 <= diff_valid_s1;
+      moving_valid_s3 <= moving_valid_s2;
     end
   end
 
@@ -287,16 +315,34 @@ module ryg_llr_valley
     end
   end
 
+  // Moving sum, low half a cycle ahead of the high half with the carry between them
+  logic [MovingLowBits:0] moving_low_sum;
+
+  assign moving_low_sum = {1'b0, moving_low_s2} + {1'b0, diff_s1[MovingLowBits-1:0]};
+
   always_ff @(posedge clk) begin
     if (pass_start) begin
-      moving_sum_s2 <= '0;
+      moving_low_s2   <= '0;
+      moving_carry_s2 <= 1'b0;
     end else if (diff_valid_s1) begin
-      moving_sum_s2   <= moving_sum_s2 + MovingBits'(diff_s1);
+      {moving_carry_s2, moving_low_s2} <= moving_low_sum;
+      diff_high_s2 <= diff_s1[MovingBits-1:MovingLowBits];
       moving_index_s2 <= diff_index_s1;
     end
   end
 
-  assign center_index = moving_index_s2 - (IndexBits + 1)'(half_width);
+  always_ff @(posedge clk) begin
+    if (pass_start) begin
+      moving_high_s3 <= '0;
+    end else if (moving_valid_s2) begin
+      moving_high_s3  <= moving_high_s3 + diff_high_s2 + MovingHighBits'(moving_carry_s2);
+      moving_low_s3   <= moving_low_s2;
+      moving_index_s3 <= moving_index_s2;
+    end
+  end
+
+  assign moving_sum_s3 = {moving_high_s3, moving_low_s3};
+  assign center_index  = moving_index_s3 - (IndexBits + 1)'(half_width);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,18 +352,18 @@ module ryg_llr_valley
     end else if (state_q == StRange) begin
       valley_found_q <= 1'b0;
       valley_index_q <= '0;
-    end else if (moving_valid_s2 && (moving_index_s2 >= (IndexBits + 1)'(half_width))) begin
+    end else if (moving_valid_s3 && (moving_index_s3 >= (IndexBits + 1)'(half_width))) begin
       if ((center_index >= {1'b0, search_low_q}) && (center_index <= {1'b0, search_high_q})
-          && (!valley_found_q || (moving_sum_s2 < valley_sum_q))) begin
-        valley_sum_q   <= moving_sum_s2;
+          && (!valley_found_q || (moving_sum_s3 < valley_sum_q))) begin
+        valley_sum_q   <= moving_sum_s3;
         valley_index_q <= center_index[IndexBits-1:0];
         valley_found_q <= 1'b1;
       end
     end
   end
 
-  assign valley_pass_done = (state_q == StValley) && moving_valid_s2
-                          && (moving_index_s2 == {1'b0, level_count_q}
+  assign valley_pass_done = (state_q == StValley) && moving_valid_s3
+                          && (moving_index_s3 == {1'b0, level_count_q}
                                                  + (IndexBits + 1)'(half_width) - 1'b1);
 
   // ===========================================================================
@@ -432,8 +478,13 @@ module ryg_llr_valley
         sum_b_q[r] <= '0;
       end
     end else if (region_valid_s1) begin
-      sum_a_q[region_s1] <= sum_a_q[region_s1] + SumBits'(region_a_s1);
-      sum_b_q[region_s1] <= sum_b_q[region_s1] + SumBits'(region_b_s1);
+      // One adder per region keeps the region choice off the sum path
+      for (int r = 0; r < RegionCount; r++) begin
+        if (region_s1 == RegionBits'(r)) begin
+          sum_a_q[r] <= sum_a_q[r] + SumBits'(region_a_s1);
+          sum_b_q[r] <= sum_b_q[r] + SumBits'(region_b_s1);
+        end
+      end
     end
   end
 
@@ -552,7 +603,7 @@ module ryg_llr_valley
   // ===========================================================================
   logic reads_idle;
 
-  assign reads_idle = (outstanding_q == '0) && !read_fire;
+  assign reads_idle = (outstanding_q == '0) && !read_fire && !hist_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

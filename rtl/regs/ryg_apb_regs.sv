@@ -95,6 +95,7 @@ module ryg_apb_regs
   localparam int unsigned AboveSpanBits = 4;
   localparam int unsigned DescSpanBits = 6;
   localparam int unsigned DescWordBits = DescSpanBits - WordAddrLsb;
+  localparam int unsigned DescRegionBit = 8;
   localparam int unsigned LevelSpanBits = 8;
   localparam int unsigned ModeSpanBits = 4;
   localparam int unsigned TemplateSpanBits = 9;
@@ -218,6 +219,7 @@ module ryg_apb_regs
   logic                                                pready_q;
   logic                                                pslverr_q;
   logic            [ ApbDataBits-1:0]                  prdata_q;
+  logic                                                prdata_enable_q;
   logic            [ ApbDataBits-1:0]                  table_mask_q;
 
   logic            [   DescWords-1:0][           31:0] desc_q;
@@ -404,10 +406,12 @@ module ryg_apb_regs
   logic                              push_refused;
   logic                              access_error;
   logic                              write_commit;
+  logic                              register_write;
+  logic                              register_read;
   logic                              read_table;
   logic                              read_hist;
   logic            [ApbDataBits-1:0] desc_read_data;
-  logic            [ApbDataBits-1:0] read_value;
+  logic            [ApbDataBits-1:0] register_read_data;
   logic            [ApbDataBits-1:0] table_mask;
   table_write_t                      table_request;
   hist_host_addr_t                   hist_addr;
@@ -430,6 +434,11 @@ module ryg_apb_regs
                                                    || push_refused));
 
   assign write_commit = start && apb_pwrite && !access_error;
+
+  // Writes to the descriptor words, WATCHDOG, IRQ_MASK and IRQ_STATUS can only fail on
+  // alignment or strobes, so their enables skip the full error decode.
+  assign register_write = start && apb_pwrite && aligned && strobes_full;
+  assign register_read = !apb_pwrite && aligned && (region_core || desc_hit);
   assign read_table = !apb_pwrite && !access_error && table_hit;
   assign read_hist = !apb_pwrite && !access_error && (region_hist || region_above);
 
@@ -442,16 +451,9 @@ module ryg_apb_regs
     end
   end
 
-  always_comb begin
-    read_value = '0;
-    if (!apb_pwrite && !access_error) begin
-      if (region_core) begin
-        read_value = core_read_data;
-      end else if (desc_hit) begin
-        read_value = desc_read_data;
-      end
-    end
-  end
+  // The word is chosen by the low address bits alone, and the region decode only
+  // gates the reply, which keeps the decode off the path into prdata_q.
+  assign register_read_data = apb_paddr[DescRegionBit] ? desc_read_data : core_read_data;
 
   // Table request, one word of one entry
   always_comb begin
@@ -544,25 +546,29 @@ module ryg_apb_regs
   // Reply data and error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata_q     <= '0;
-      pslverr_q    <= 1'b0;
-      table_mask_q <= '0;
+      prdata_q        <= '0;
+      prdata_enable_q <= 1'b0;
+      pslverr_q       <= 1'b0;
+      table_mask_q    <= '0;
     end else begin
       if (start) begin
-        prdata_q     <= read_value;
-        pslverr_q    <= access_error;
-        table_mask_q <= table_mask;
+        prdata_q        <= register_read_data;
+        prdata_enable_q <= register_read;
+        pslverr_q       <= access_error;
+        table_mask_q    <= table_mask;
       end else if ((apb_state_q == ApbTableWait) && seq_regs_table_read_data_valid) begin
-        prdata_q <= seq_regs_table_read_data & table_mask_q;
+        prdata_q        <= seq_regs_table_read_data & table_mask_q;
+        prdata_enable_q <= 1'b1;
       end else if ((apb_state_q == ApbHistWait) && hist_regs_read_data_valid) begin
-        prdata_q <= hist_regs_read_data;
+        prdata_q        <= hist_regs_read_data;
+        prdata_enable_q <= 1'b1;
       end
     end
   end
 
   assign apb_pready  = pready_q;
   assign apb_pslverr = pready_q && pslverr_q;
-  assign apb_prdata  = prdata_q;
+  assign apb_prdata  = prdata_enable_q ? prdata_q : '0;
 
   // ---------------------------------------------------------------------------
   // Requests to the sequencer and the histogram RAM
@@ -645,7 +651,7 @@ module ryg_apb_regs
       desc_q <= '0;
     end else begin
       for (int unsigned i = 0; i < DescWords; i++) begin
-        if (write_commit && desc_hit && (desc_word == DescWordBits'(i))) begin
+        if (register_write && desc_hit && (desc_word == DescWordBits'(i))) begin
           desc_q[i] <= apb_pwdata & DescMask[i];
         end
       end
@@ -656,7 +662,7 @@ module ryg_apb_regs
     if (!rst_n) begin
       watchdog_q <= '0;
     end else begin
-      if (write_commit && region_core && (core_word == WordWatchdog)) begin
+      if (register_write && region_core && (core_word == WordWatchdog)) begin
         watchdog_q <= apb_pwdata;
       end
     end
@@ -710,10 +716,10 @@ module ryg_apb_regs
     irq_event[IrqStray]      = dlt_regs_stray_beat;
   end
 
-  assign irq_clear = (write_commit && region_core && (core_word == WordIrqStatus))
+  assign irq_clear = (register_write && region_core && (core_word == WordIrqStatus))
                      ? apb_pwdata[IrqCount-1:0] : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event;
-  assign irq_mask_d = (write_commit && region_core && (core_word == WordIrqMask))
+  assign irq_mask_d = (register_write && region_core && (core_word == WordIrqMask))
                       ? apb_pwdata[IrqCount-1:0] : irq_mask_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -75,6 +75,7 @@ module ryg_sweep_ctrl
   // Constants
   // ---------------------------------------------------------------------------
   localparam int unsigned PageBlockBits = 20;
+  localparam int unsigned RefStrideBits = 32;
   localparam int unsigned TargetSumBits = BisectTargetBits + RepeatBits;
   localparam int unsigned PageQueueDepth = 2;
   localparam int unsigned PageSlots = PageQueueDepth + 1;
@@ -386,12 +387,17 @@ module ryg_sweep_ctrl
   // ---------------------------------------------------------------------------
   // Reference map requests
   // ---------------------------------------------------------------------------
-  logic                           fetch_valid_q;
-  fetch_req_t                     fetch_req_q;
-  logic       [PageCountBits-1:0] fetch_next_q;
-  logic                           fetch_taken;
+  logic                                     fetch_valid_q;
+  fetch_req_t                               fetch_req_q;
+  logic       [          PageCountBits-1:0] fetch_next_q;
+  logic                                     fetch_taken;
+  logic       [AxiAddrBits-1:RefStrideBits] fetch_upper_next_q;
+  logic       [            RefStrideBits:0] fetch_lower_sum;
 
   assign fetch_taken = fetch_valid_q && fetch_sweep_req_ready;
+
+  // Next map address, with the upper bits incremented ahead of the carry
+  assign fetch_lower_sum = {1'b0, fetch_req_q.addr[RefStrideBits-1:0]} + {1'b0, desc_q.ref_stride};
 
   // Withdrawn as the stop rises, because the fetch would start a load taken
   // in the stop cycle.
@@ -416,9 +422,17 @@ module ryg_sweep_ctrl
       fetch_req_q.buffer     <= 1'b0;
       fetch_req_q.addr       <= desc_q.ref_base;
       fetch_req_q.page_beats <= desc_q.page_beats;
+      fetch_upper_next_q     <= desc_q.ref_base[AxiAddrBits-1:RefStrideBits] + 1'b1;
     end else if (fetch_taken) begin
       fetch_req_q.buffer <= !fetch_req_q.buffer;
-      fetch_req_q.addr   <= fetch_req_q.addr + AxiAddrBits'(desc_q.ref_stride);
+      fetch_req_q.addr <= {
+        fetch_lower_sum[RefStrideBits] ? fetch_upper_next_q
+                                       : fetch_req_q.addr[AxiAddrBits-1:RefStrideBits],
+        fetch_lower_sum[RefStrideBits-1:0]
+      };
+      if (fetch_lower_sum[RefStrideBits]) begin
+        fetch_upper_next_q <= fetch_upper_next_q + 1'b1;
+      end
     end
   end
 

@@ -50,15 +50,25 @@ module ryg_sweep_page_track
   // ---------------------------------------------------------------------------
   // Position of the next read to complete
   // ---------------------------------------------------------------------------
-  logic [RepeatIndexBits-1:0] repeat_q;
-  logic [      LevelBits-1:0] level_q;
-  logic [  ReadIndexBits-1:0] read_q;
-  logic [  PageCountBits-1:0] page_q;
-  logic [        RowBits-1:0] row_q;
-  logic [    AxiAddrBits-1:0] addr_q;
-  logic [  PageCountBits-1:0] pages_done_q;
-  logic [               31:0] reads_done_q;
-  logic                       page_complete;
+  logic [        RepeatIndexBits-1:0] repeat_q;
+  logic [              LevelBits-1:0] level_q;
+  logic [          ReadIndexBits-1:0] read_q;
+  logic [          PageCountBits-1:0] page_q;
+  logic [                RowBits-1:0] row_q;
+  logic [            AxiAddrBits-1:0] addr_q;
+  logic [AxiAddrBits-1:PageBlockBits] addr_upper_next_q;
+  logic [            PageBlockBits:0] addr_lower_sum;
+  logic [            AxiAddrBits-1:0] addr_next;
+  logic [          PageCountBits-1:0] pages_done_q;
+  logic [                       31:0] reads_done_q;
+  logic                               page_complete;
+
+  // Next page block, with the upper bits incremented ahead of the carry
+  assign addr_lower_sum = {1'b0, addr_q[PageBlockBits-1:0]} + {1'b0, page_block_bytes};
+  assign addr_next = {
+    addr_lower_sum[PageBlockBits] ? addr_upper_next_q : addr_q[AxiAddrBits-1:PageBlockBits],
+    addr_lower_sum[PageBlockBits-1:0]
+  };
 
   assign done_first_of_level = (repeat_q == '0);
   assign done_last_of_level = (repeat_q == last_repeat);
@@ -67,23 +77,25 @@ module ryg_sweep_page_track
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      repeat_q     <= '0;
-      level_q      <= '0;
-      read_q       <= '0;
-      page_q       <= '0;
-      row_q        <= '0;
-      addr_q       <= '0;
-      pages_done_q <= '0;
-      reads_done_q <= '0;
+      repeat_q          <= '0;
+      level_q           <= '0;
+      read_q            <= '0;
+      page_q            <= '0;
+      row_q             <= '0;
+      addr_q            <= '0;
+      addr_upper_next_q <= '0;
+      pages_done_q      <= '0;
+      reads_done_q      <= '0;
     end else if (job_load) begin
-      repeat_q     <= '0;
-      level_q      <= '0;
-      read_q       <= '0;
-      page_q       <= '0;
-      row_q        <= row;
-      addr_q       <= page_base;
-      pages_done_q <= '0;
-      reads_done_q <= '0;
+      repeat_q          <= '0;
+      level_q           <= '0;
+      read_q            <= '0;
+      page_q            <= '0;
+      row_q             <= row;
+      addr_q            <= page_base;
+      addr_upper_next_q <= page_base[AxiAddrBits-1:PageBlockBits] + 1'b1;
+      pages_done_q      <= '0;
+      reads_done_q      <= '0;
     end else begin
       if (read_done) begin
         reads_done_q <= reads_done_q + 1'b1;
@@ -94,10 +106,13 @@ module ryg_sweep_page_track
         end
       end
       if (page_complete) begin
-        read_q       <= '0;
-        page_q       <= page_q + 1'b1;
-        row_q        <= row_q + row_stride;
-        addr_q       <= addr_q + AxiAddrBits'(page_block_bytes);
+        read_q <= '0;
+        page_q <= page_q + 1'b1;
+        row_q  <= row_q + row_stride;
+        addr_q <= addr_next;
+        if (addr_lower_sum[PageBlockBits]) begin
+          addr_upper_next_q <= addr_upper_next_q + 1'b1;
+        end
         pages_done_q <= pages_done_q + 1'b1;
       end
     end

@@ -68,33 +68,36 @@ module ryg_sweep_request
     PhaseDone
   } request_phase_e;
 
-  request_phase_e                       phase_q;
-  logic                                 req_valid_q;
-  seq_req_t                             req_q;
+  request_phase_e                               phase_q;
+  logic                                         req_valid_q;
+  seq_req_t                                     req_q;
 
   // Position of the next read
-  logic           [  PageCountBits-1:0] page_q;
-  logic           [      LevelBits-1:0] level_q;
-  logic           [RepeatIndexBits-1:0] repeat_q;
-  logic           [  ReadIndexBits-1:0] read_q;
-  logic signed    [      LevelBits-1:0] offset_q;
-  logic           [        RowBits-1:0] row_q;
-  logic           [    AxiAddrBits-1:0] addr_q;
-  logic signed    [      LevelBits-1:0] previous_offset_q;
-  logic                                 first_read_q;
-  logic           [               31:0] reads_sent_q;
+  logic           [          PageCountBits-1:0] page_q;
+  logic           [              LevelBits-1:0] level_q;
+  logic           [        RepeatIndexBits-1:0] repeat_q;
+  logic           [          ReadIndexBits-1:0] read_q;
+  logic signed    [              LevelBits-1:0] offset_q;
+  logic           [                RowBits-1:0] row_q;
+  logic           [            AxiAddrBits-1:0] addr_q;
+  logic           [AxiAddrBits-1:PageBlockBits] addr_upper_next_q;
+  logic           [            PageBlockBits:0] addr_lower_sum;
+  logic           [            AxiAddrBits-1:0] addr_next;
+  logic signed    [              LevelBits-1:0] previous_offset_q;
+  logic                                         first_read_q;
+  logic           [                       31:0] reads_sent_q;
 
-  logic                                 bisect;
-  logic                                 load_free;
-  logic                                 req_taken;
-  logic                                 first_of_page;
-  logic                                 last_of_level;
-  logic                                 last_level_reached;
-  logic                                 last_of_page;
-  logic                                 last_page_reached;
-  logic                                 load_start;
-  logic                                 load_read;
-  logic                                 load_end;
+  logic                                         bisect;
+  logic                                         load_free;
+  logic                                         req_taken;
+  logic                                         first_of_page;
+  logic                                         last_of_level;
+  logic                                         last_level_reached;
+  logic                                         last_of_page;
+  logic                                         last_page_reached;
+  logic                                         load_start;
+  logic                                         load_read;
+  logic                                         load_end;
 
   assign bisect = (order == OrderBisecting);
   assign load_free = !req_valid_q || seq_sweep_req_ready;
@@ -197,6 +200,13 @@ module ryg_sweep_request
   assign run_end     = (load_read && last_of_page && !bisect && last_page_reached) ||
                        (in_wait && page_end && last_page_reached);
 
+  // Next page block, with the upper bits incremented ahead of the carry
+  assign addr_lower_sum = {1'b0, addr_q[PageBlockBits-1:0]} + {1'b0, page_block_bytes};
+  assign addr_next = {
+    addr_lower_sum[PageBlockBits] ? addr_upper_next_q : addr_q[AxiAddrBits-1:PageBlockBits],
+    addr_lower_sum[PageBlockBits-1:0]
+  };
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_q   <= '0;
@@ -206,6 +216,7 @@ module ryg_sweep_request
       offset_q <= '0;
       row_q    <= '0;
       addr_q   <= '0;
+      addr_upper_next_q <= '0;
     end else if (run_start) begin
       page_q   <= '0;
       level_q  <= '0;
@@ -214,6 +225,7 @@ module ryg_sweep_request
       offset_q <= start_offset;
       row_q    <= row;
       addr_q   <= page_base;
+      addr_upper_next_q <= page_base[AxiAddrBits-1:PageBlockBits] + 1'b1;
     end else if (next_page) begin
       page_q   <= page_q + 1'b1;
       level_q  <= '0;
@@ -221,7 +233,10 @@ module ryg_sweep_request
       read_q   <= '0;
       offset_q <= start_offset;
       row_q    <= row_q + row_stride;
-      addr_q   <= addr_q + AxiAddrBits'(page_block_bytes);
+      addr_q   <= addr_next;
+      if (addr_lower_sum[PageBlockBits]) begin
+        addr_upper_next_q <= addr_upper_next_q + 1'b1;
+      end
     end else if (next_level) begin
       level_q  <= level_q + 1'b1;
       repeat_q <= '0;

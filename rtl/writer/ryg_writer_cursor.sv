@@ -34,13 +34,16 @@ module ryg_writer_cursor
   localparam int unsigned BoundaryBeats = 1 << (BoundaryBytesLog - BeatBytesLog);
   localparam int unsigned RoomBits = $clog2(BoundaryBeats + 1);
 
-  logic [  AxiAddrBits-1:0] addr_q;
-  logic [BeatIndexBits-1:0] remaining_q;
-  logic [BurstBeatBits-1:0] beats_q;
-  logic                     valid_q;
-  logic [     RoomBits-1:0] boundary_room;
-  logic [BurstBeatBits-1:0] capped_beats;
-  logic [BurstBeatBits-1:0] beats_d;
+  logic [               AxiAddrBits-1:0] addr_q;
+  logic [AxiAddrBits-1:BoundaryBytesLog] addr_block_next_q;
+  logic [            BoundaryBytesLog:0] addr_low_sum;
+  logic [               AxiAddrBits-1:0] addr_next;
+  logic [             BeatIndexBits-1:0] remaining_q;
+  logic [             BurstBeatBits-1:0] beats_q;
+  logic                                  valid_q;
+  logic [                  RoomBits-1:0] boundary_room;
+  logic [             BurstBeatBits-1:0] capped_beats;
+  logic [             BurstBeatBits-1:0] beats_d;
 
   // ---------------------------------------------------------------------------
   // Burst length
@@ -63,16 +66,29 @@ module ryg_writer_cursor
   end
 
   // ---------------------------------------------------------------------------
+  // Next burst address
+  // ---------------------------------------------------------------------------
+  // A burst adds at most one carry above the 4 KB block, so the incremented block
+  // address is registered with the burst length and the grant only adds the low bits.
+  assign addr_low_sum = {1'b0, addr_q[BoundaryBytesLog-1:0]}
+                      + (BoundaryBytesLog + 1)'({beats_q, BeatBytesLog'(0)});
+  assign addr_next = {
+    addr_low_sum[BoundaryBytesLog] ? addr_block_next_q : addr_q[AxiAddrBits-1:BoundaryBytesLog],
+    addr_low_sum[BoundaryBytesLog-1:0]
+  };
+
+  // ---------------------------------------------------------------------------
   // Cursor
   // ---------------------------------------------------------------------------
   // The length of the next burst is registered one cycle after each grant, so
   // a source granted a one-beat burst misses the next arbitration round.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      addr_q      <= '0;
-      remaining_q <= '0;
-      beats_q     <= '0;
-      valid_q     <= 1'b0;
+      addr_q            <= '0;
+      addr_block_next_q <= '0;
+      remaining_q       <= '0;
+      beats_q           <= '0;
+      valid_q           <= 1'b0;
     end else if (clear) begin
       remaining_q <= '0;
       valid_q     <= 1'b0;
@@ -81,12 +97,13 @@ module ryg_writer_cursor
       remaining_q <= load_beats;
       valid_q     <= 1'b0;
     end else if (burst_grant) begin
-      addr_q      <= addr_q + AxiAddrBits'({beats_q, BeatBytesLog'(0)});
+      addr_q      <= addr_next;
       remaining_q <= remaining_q - BeatIndexBits'(beats_q);
       valid_q     <= 1'b0;
     end else if (!valid_q && (remaining_q != '0)) begin
-      beats_q <= beats_d;
-      valid_q <= 1'b1;
+      addr_block_next_q <= addr_q[AxiAddrBits-1:BoundaryBytesLog] + 1'b1;
+      beats_q           <= beats_d;
+      valid_q           <= 1'b1;
     end
   end
 

@@ -154,10 +154,9 @@ module ryg_writer_records
   // ---------------------------------------------------------------------------
   record_state_e                      state_q;
   logic                               page_selected_q;
-  logic          [    OffsetBits-1:0] offset_q;
   logic          [RecordBeatBits-1:0] beat_q;
   logic          [    OffsetBits-1:0] read_offset;
-  logic          [   AxiAddrBits-1:0] record_base;
+  logic          [   AxiAddrBits-1:0] record_addr_q;
   logic                               cursor_load;
   logic                               cursor_idle;
   logic                               record_done;
@@ -171,7 +170,6 @@ module ryg_writer_records
     end
   end
 
-  assign record_base = page_selected_q ? page_head.page_addr : read_head.page_addr;
   assign cursor_load = (state_q == RecordSetup) && !stop;
   assign record_done = (state_q == RecordRun) && beat_take
                      && (beat_q == RecordBeatBits'(ReadRecordBeats - 1));
@@ -180,7 +178,7 @@ module ryg_writer_records
     if (!rst_n) begin
       state_q         <= RecordIdle;
       page_selected_q <= 1'b0;
-      offset_q        <= '0;
+      record_addr_q   <= '0;
       beat_q          <= '0;
     end else if (stop) begin
       state_q <= RecordIdle;
@@ -190,11 +188,11 @@ module ryg_writer_records
           if (read_head_valid) begin
             state_q         <= RecordSetup;
             page_selected_q <= 1'b0;
-            offset_q        <= read_offset;
+            record_addr_q   <= read_head.page_addr + AxiAddrBits'(read_offset);
           end else if (page_head_valid) begin
             state_q         <= RecordSetup;
             page_selected_q <= 1'b1;
-            offset_q        <= '0;
+            record_addr_q   <= page_head.page_addr;
           end
         end
         RecordSetup: begin
@@ -225,7 +223,7 @@ module ryg_writer_records
       .rst_n      (rst_n),
       .clear      (stop),
       .load       (cursor_load),
-      .load_addr  (record_base + AxiAddrBits'(offset_q)),
+      .load_addr  (record_addr_q),
       .load_beats (BeatIndexBits'(ReadRecordBeats)),
       .burst_valid(burst_valid),
       .burst_grant(burst_grant),
