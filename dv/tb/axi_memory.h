@@ -112,6 +112,8 @@ class AxiMemory {
   }
   int writes_outstanding() const { return writes_outstanding_; }
   int reads_outstanding() const { return static_cast<int>(ar_.size()); }
+  // W beats of a burst whose last beat has not transferred yet
+  int w_beats_open() const { return static_cast<int>(w_open_.size()); }
 
  private:
   struct Burst {

@@ -29,6 +29,7 @@ void PhyModel::prepare_beat() {
     return;
   }
   if (state_ != State::kDout || latency_left_ > 0) return;
+  if (static_cast<int>(bursts.size()) - 1 == stall_burst_ && beat_index_ >= stall_beats_) return;
   if (beat_index_ > 0 && gap_probability > 0.0 && rng_.chance(gap_probability)) return;
 
   beat_data_ = (*dies_)[target_].next_beat();
@@ -45,6 +46,8 @@ void PhyModel::drive(PhyOut& out) {
 
   prepare_beat();
   out_cmd_ready_ = state_ == State::kIdle && trailing_left_ == 0;
+  if (out_cmd_ready_ && cmd_ready_probability < 1.0)
+    out_cmd_ready_ = rng_.chance(cmd_ready_probability);
   out.cmd_ready = out_cmd_ready_;
   out.data_valid = beat_offered_;
   out.data = beat_offered_ ? beat_data_ : 0;

@@ -71,6 +71,15 @@ class PhyModel {
   // Beats presented while no DOUT is outstanding
   void send_stray_beats(int beats) { trailing_left_ += beats; }
 
+  // Burst burst_number stops after the given beats until a flush ends it
+  void stall_burst(int burst_number, int beats) {
+    stall_burst_ = burst_number;
+    stall_beats_ = beats;
+  }
+
+  // Chance that an idle PHY accepts an entry in a cycle, 1 accepts at once
+  double cmd_ready_probability = 1.0;
+
   // Logs and figures
   std::vector<PhyEntry> entries;
   std::vector<PhyBurst> bursts;
@@ -111,6 +120,8 @@ class PhyModel {
   LengthFault fault_ = LengthFault::kNone;
   int fault_beat_ = 1;
   LengthFault active_fault_ = LengthFault::kNone;
+  int stall_burst_ = -1;
+  int stall_beats_ = 0;
 
   bool last_flush_ = false;
   bool last_valid_ = false;
