@@ -504,8 +504,15 @@ void Scoreboard::check_invariants(const Ticket& ticket, const JobOptions& option
       const uint64_t invert = ticket.level.polarity ? ~0ull : 0ull;
       size_t wrong = 0;
       for (int beat = 0; beat < 256; ++beat) {
+        // An aborted job may stop between bursts, so only whole window words are judged here
         uint64_t word[10];
-        for (int k = 0; k < 10; ++k) word[k] = bench_.mem.read(block + 8ull * (10 * beat + k));
+        bool whole = true;
+        for (int k = 0; k < 10; ++k) {
+          const uint64_t address = block + 8ull * (10 * beat + k);
+          whole = whole && bench_.mem.written_since(address, ticket.push_cycle);
+          word[k] = bench_.mem.read(address);
+        }
+        if (!whole) continue;
         for (int cell = 0; cell < 64; ++cell) {
           int lowest = 1000;
           for (const ryg::ReadObs& read : obs.reads)
