@@ -52,6 +52,9 @@ UNIT_FRAGMENTS := $(sort $(wildcard dv/unit/*/unit.mk))
 include $(UNIT_FRAGMENTS)
 -include dv/model/model.mk
 -include dv/top/top.mk
+-include dv/formal/formal.mk
+-include dv/mutants/mutants.mk
+-include dv/coverage/coverage.mk
 
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,test-%,$(UNIT_FRAGMENTS))
 
