@@ -19,7 +19,8 @@ SystemVerilog, against their own models. Every run has the bound assertion
 checkers on.
 
 A feature counts as verified when a listed test passes and the listed cover
-points were hit. Cover points are ``cover property`` statements in checkers
+points were hit. A row whose tests read "none yet" names a cover point that no
+test reaches so far. Cover points are ``cover property`` statements in checkers
 bound to the unit whose ports or state they watch (``rtl/chk/cover.f``), so a
 hit may come from a top-level test or from a unit testbench. ``make coverage``
 runs every top-level test and unit testbench with line, branch and cover point
@@ -107,8 +108,9 @@ Binning of both orders, above-range    orders_agree, erased_*,          ``c_abov
 counts                                 non_monotonic_*, test-delta      ``c_descending_last_split``
 Per-read counts, flip-backs and        non_monotonic_*, window_pages,   ``c_flip_back``, ``c_toggle``
 toggles                                test-delta
-Bisecting search and result            bisect_queued, restore_timeout,  ``c_bisect_found``,
-                                       test-sweep                       ``c_bisect_not_found``
+Bisecting search and result            bisect_queued,                   ``c_bisect_found``,
+                                       modes_vendors_back_to_back,      ``c_bisect_not_found``
+                                       test-sweep
 ====================================== ================================ ====================================
 
 3.3 Sequencer and command tables
@@ -198,7 +200,7 @@ widths 1 to 7                                                           ``c_vall
                                                                         ``c_valley_width_2``,
                                                                         ``c_valley_width_3``,
                                                                         ``c_llr_one_level``
-Soft levels clamped to the code range  classify_mlc_wide, test-llr      ``c_llr_soft_clamp``
+Soft levels clamped to the code range  test-llr                         ``c_llr_soft_clamp``
 Zero flags and saturated LLR values    classify_*, test-llr             ``c_llr_zero_a``,
                                                                         ``c_llr_zero_b``,
                                                                         ``c_llr_zero_both``
@@ -216,8 +218,9 @@ covered as follows.
 ====================================== ================================ ====================================
 Feature                                Tests                            Cover points
 ====================================== ================================ ====================================
-Write bursts under back-pressure, up   slc_sweep_*, classify_*,         ``c_aw_stall``, ``c_w_stall``,
-to 8 outstanding                       test-writer                      ``c_writes_outstanding_max``
+Write bursts under back-pressure       slc_sweep_*, classify_*,         ``c_aw_stall``, ``c_w_stall``
+                                       test-writer
+8 write bursts outstanding             none yet                         ``c_writes_outstanding_max``
 Read bursts of the class maps, up to 4 classify_*, test-fetch           ``c_ar_stall``,
 outstanding                                                             ``c_reads_outstanding_max``
 Write and read error responses         axi_write_error, axi_read_error, ``c_write_error_response``,
@@ -283,7 +286,7 @@ those of the review.
 2     Descending binning of a cell that stops      non_monotonic_descending,        ``c_order_descending``
       conducting                                   orders_agree, test-delta
 3     Level change before the first read of a job  back_to_back, test-seq           ``c_job_start_same_offset``
-4     One-level job with dump and LLR              one_read, test-sweep             ``c_levels_one``, ``c_llr_one_level``
+4     One-level job with dump and LLR              one_read, test-sweep, test-llr   ``c_levels_one``, ``c_llr_one_level``
 5     Bisecting jobs take no set, least recently   bisect_queued, set_wait,         ``c_bisect_both_held``,
       filled set first                             test-hist                        ``c_cmpl_set1``
 6     LLR stream reads A and B in one word         classify_*, test-hist            ``c_valley_width_1``
@@ -328,13 +331,13 @@ CMD.RELEASE_SETn and a set not HELD        register_errors, test-hist       ``c_
 CMD.CLEAR_COUNTERS and a count event       test-regs                        ``c_clear_meets_count``
 Two histogram jobs and one FREE set        set_wait, test-hist              ``c_hist_acquire_wait``
 A bisecting job and two HELD sets          bisect_queued                    ``c_bisect_both_held``
-Abort or error and a restore in progress   abort_level_change, test-seq     ``c_stop_in_restore``
+Abort or error and a restore in progress   test-seq                         ``c_stop_in_restore``
 Abort in the cycle a job would leave the   test-regs                        ``c_queue_abort_meets_take``
 queue
 CMD.PUSH while FLUSHED entries wait        test-regs                        ``c_queue_push_flush_pending``
 Command table write and a pending restore  restore_timeout                  ``c_table_write_refused``
-Release and a set becoming HELD            test-hist                        ``c_hist_release_meets_hold``
-CMD.RESUME and a restore timeout           test-regs                        ``c_queue_resume_meets_halt``
+Release and a set becoming HELD            none yet                         ``c_hist_release_meets_hold``
+CMD.RESUME and a restore timeout           none yet                         ``c_queue_resume_meets_halt``
 Abort while the queue is halted            test-regs                        ``c_queue_abort_halted``
 ========================================== ================================ ====================================
 

@@ -235,6 +235,8 @@ def report(args, out):
 
     # Merge with the tool, then collapse instances onto source points
     merged_path = os.path.join(args.out, "merged.dat")
+    if os.path.exists(merged_path):
+        os.remove(merged_path)
     merge = subprocess.run([args.verilator_coverage, "--write", merged_path] + present,
                            capture_output=True, text=True, check=False)
     if merge.returncode != 0 or not os.path.exists(merged_path):
@@ -256,7 +258,7 @@ def report(args, out):
         line = int(keys.get("l", "0"))
         key = (path, line, keys.get("n", ""), kind, keys.get("o", ""))
         if key not in rtl:
-            rtl[key] = {"count": 0, "keys": keys, "span": keys.get("S", str(line))}
+            rtl[key] = {"count": 0, "keys": keys}
         rtl[key]["count"] += count
 
     # Exclusions

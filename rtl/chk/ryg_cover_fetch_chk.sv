@@ -47,7 +47,7 @@ module ryg_cover_fetch_chk
   c_fetch_stop :
   cover property (@(posedge clk) sweep_unit_stop && fetch_regs_busy);
   c_reset_reads_outstanding :
-  cover property (@(posedge clk) $fell(rst_n) && ($past(outstanding_q) != '0));
+  cover property (@(posedge clk) $fell(rst_n) && $past((outstanding_q != '0) || ar_take));
 
 endmodule
 

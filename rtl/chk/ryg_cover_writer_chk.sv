@@ -35,9 +35,11 @@ module ryg_cover_writer_chk
   assign b_take  = axi_bvalid && axi_bready;
 
   // Bursts whose AW transferred and whose response has not, and a W burst
-  // that has started and not ended
+  // that has started and not ended. The reset cover also takes the transfers
+  // of the last cycle, which the counts show only one cycle later.
   logic [OutstandingBits-1:0] outstanding_q;
   logic                       w_open_q;
+  logic                       write_traffic;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,6 +53,8 @@ module ryg_cover_writer_chk
     end
   end
 
+  assign write_traffic = (outstanding_q != '0) || w_open_q || aw_take || w_take;
+
   c_aw_stall :
   cover property (@(posedge clk) axi_awvalid && !axi_awready);
   c_w_stall :
@@ -62,7 +66,7 @@ module ryg_cover_writer_chk
   c_abort_writes_outstanding :
   cover property (@(posedge clk) regs_engine_abort && queue_wr_job_active && (outstanding_q != '0));
   c_reset_writes_outstanding :
-  cover property (@(posedge clk) $fell(rst_n) && $past((outstanding_q != '0) || w_open_q));
+  cover property (@(posedge clk) $fell(rst_n) && $past(write_traffic));
 
 endmodule
 
