@@ -10,32 +10,14 @@ FORMAL_DIR       := dv/formal
 FORMAL_BUILD     := $(BUILD)/formal
 FORMAL_SIM_BUILD := $(BUILD)/formal-sim
 
-FORMAL_PROOFS  := fifo job_queue hist_ram apb_regs
+# Each proof folder holds a proof.mk that adds its proof, the RTL under it in
+# compile order, and its simulation runs with their testbench parameters
+FORMAL_PROOFS   :=
+FORMAL_SIM_RUNS :=
+include $(sort $(wildcard $(FORMAL_DIR)/*/proof.mk))
+$(if $(FORMAL_PROOFS),,$(error formal: no proof.mk found under $(FORMAL_DIR)))
+
 FORMAL_TARGETS := $(addprefix formal-proof-,$(FORMAL_PROOFS))
-
-# RTL under each proof, in compile order
-FORMAL_RTL_fifo      := rtl/common/ryg_fifo.sv
-FORMAL_RTL_job_queue := rtl/ryg_pkg.sv rtl/common/ryg_fifo.sv rtl/regs/ryg_job_queue.sv
-FORMAL_RTL_hist_ram  := rtl/ryg_pkg.sv rtl/common/ryg_ram_1p.sv rtl/hist/ryg_hist_ram.sv
-FORMAL_RTL_apb_regs  := rtl/ryg_pkg.sv rtl/common/ryg_fifo.sv rtl/regs/ryg_job_queue.sv \
-                        rtl/regs/ryg_apb_regs.sv
-
-# Simulation runs: name, proof folder and testbench parameters
-FORMAL_SIM_RUNS := fifo_w4_d1 fifo_w4_d3 fifo_w4_d4 fifo_w8_d16 job_queue hist_ram apb_regs
-
-FORMAL_SIM_PROOF_fifo_w4_d1  := fifo
-FORMAL_SIM_PROOF_fifo_w4_d3  := fifo
-FORMAL_SIM_PROOF_fifo_w4_d4  := fifo
-FORMAL_SIM_PROOF_fifo_w8_d16 := fifo
-FORMAL_SIM_PROOF_job_queue   := job_queue
-FORMAL_SIM_PROOF_hist_ram    := hist_ram
-FORMAL_SIM_PROOF_apb_regs    := apb_regs
-
-FORMAL_SIM_PARAMS_fifo_w4_d1  := -GWidth=4 -GDepth=1
-FORMAL_SIM_PARAMS_fifo_w4_d3  := -GWidth=4 -GDepth=3
-FORMAL_SIM_PARAMS_fifo_w4_d4  := -GWidth=4 -GDepth=4
-FORMAL_SIM_PARAMS_fifo_w8_d16 := -GWidth=8 -GDepth=16
-
 FORMAL_SIM_TARGETS := $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
 FORMAL_SIM_SEED    := 1
 
