@@ -56,3 +56,8 @@ synth:
 	    "") echo "synth: no setup slack in the log" >&2; exit 1 ;; \
 	    -*) echo "synth: negative setup slack at the slow corner" >&2; exit 1 ;; \
 	  esac
+
+# -----------------------------------------------------------------------------
+# Layout, gate-level and equivalence fragments
+# -----------------------------------------------------------------------------
+include $(filter-out tools/tools.mk,$(sort $(wildcard tools/*.mk)))
