@@ -38,6 +38,8 @@
 
 #define RYG_ID_VALUE          0x52594752u
 #define RYG_VERSION_VALUE     0x00010000u
+#define RYG_VERSION_MAJOR(v)  (((v) >> 16) & 0xFFFFu)
+#define RYG_VERSION_MINOR(v)  ((v) & 0xFFFFu)
 #define RYG_DESC_WORDS        12u
 #define RYG_LEVEL_ENTRIES     26u
 #define RYG_MODE_ENTRIES      4u
