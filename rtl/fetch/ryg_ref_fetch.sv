@@ -60,6 +60,8 @@ module ryg_ref_fetch
   localparam int unsigned BurstBits = $clog2(AxiBurstMax + 1);
   localparam int unsigned LineBeatBits = $clog2(AxiBurstMax);
   localparam int unsigned LineBits = LineBeatBits + BeatByteBits;
+  localparam int unsigned LineLowBits = 20;
+  localparam int unsigned LineHighLsb = LineBits + LineLowBits;
   localparam int unsigned OutstandingMax = 4;
   localparam int unsigned OutstandingBits = $clog2(OutstandingMax + 1);
 
@@ -70,6 +72,7 @@ module ryg_ref_fetch
   localparam logic [1:0] RespDecErr = 2'b11;
 
   typedef logic [WordIndexBits-1:0] word_index_t;
+  typedef logic [AxiAddrBits-1:LineHighLsb] line_high_t;
 
   typedef struct packed {
     logic buffer;
@@ -97,6 +100,9 @@ module ryg_ref_fetch
 
   // Read address issue
   logic        [    BufferCount-1:0][  AxiAddrBits-1:0] load_addr_q;
+  line_high_t  [    BufferCount-1:0]                    load_high_next_q;
+  logic        [    BufferCount-1:0][  AxiAddrBits-1:0] load_next_addr;
+  logic        [    BufferCount-1:0]                    load_line_carry;
   word_index_t [    BufferCount-1:0]                    load_left_q;
   logic                                                 ar_buffer_q;
   logic                                                 ar_valid_q;
@@ -104,7 +110,6 @@ module ryg_ref_fetch
   logic        [     AxiLenBits-1:0]                    ar_len_q;
   logic                                                 ar_fire;
   logic                                                 ar_load;
-  logic        [    AxiAddrBits-1:0]                    ar_next_addr;
   word_index_t                                          ar_next_left;
   logic        [      BurstBits-1:0]                    ar_line_room;
   logic        [      BurstBits-1:0]                    ar_beats;
@@ -217,8 +222,22 @@ module ryg_ref_fetch
       burst_push_ready && !error_q && !error_now &&
       !sweep_unit_stop;
 
-  assign ar_next_addr = {load_addr_q[ar_buffer_q][AxiAddrBits-1:LineBits] + 1'b1, LineBits'(0)};
   assign ar_next_left = load_left_q[ar_buffer_q] - word_index_t'(ar_beats);
+
+  // Each buffer has its own line increment, which keeps the buffer choice off the carry chain.
+  // The upper part of the line number is also held plus one, so the chain spans the low 20 bits.
+  for (genvar buffer = 0; buffer < BufferCount; buffer++) begin : g_next_addr
+    logic [LineLowBits:0] line_low_sum;
+
+    assign line_low_sum = {1'b0, load_addr_q[buffer][LineHighLsb-1:LineBits]} + 1'b1;
+    assign load_line_carry[buffer] = line_low_sum[LineLowBits];
+    assign load_next_addr[buffer] = {
+      load_line_carry[buffer] ? load_high_next_q[buffer]
+                              : load_addr_q[buffer][AxiAddrBits-1:LineHighLsb],
+      line_low_sum[LineLowBits-1:0],
+      LineBits'(0)
+    };
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,8 +273,12 @@ module ryg_ref_fetch
       load_addr_q <= '0;
       load_left_q <= '0;
     end else begin
+      for (int buffer = 0; buffer < BufferCount; buffer++) begin
+        if (ar_load && (ar_buffer_q == 1'(buffer))) begin
+          load_addr_q[buffer] <= load_next_addr[buffer];
+        end
+      end
       if (ar_load) begin
-        load_addr_q[ar_buffer_q] <= ar_next_addr;
         load_left_q[ar_buffer_q] <= ar_next_left;
       end
       if (sweep_unit_stop) begin
@@ -264,6 +287,22 @@ module ryg_ref_fetch
       if (request_fire) begin
         load_addr_q[sweep_fetch_req.buffer] <= sweep_fetch_req.addr;
         load_left_q[sweep_fetch_req.buffer] <= {sweep_fetch_req.page_beats, 1'b0};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_high_next_q <= '0;
+    end else begin
+      for (int buffer = 0; buffer < BufferCount; buffer++) begin
+        if (ar_load && (ar_buffer_q == 1'(buffer)) && load_line_carry[buffer]) begin
+          load_high_next_q[buffer] <= load_high_next_q[buffer] + 1'b1;
+        end
+      end
+      if (request_fire) begin
+        load_high_next_q[sweep_fetch_req.buffer] <=
+            sweep_fetch_req.addr[AxiAddrBits-1:LineHighLsb] + 1'b1;
       end
     end
   end
