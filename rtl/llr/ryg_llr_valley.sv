@@ -30,11 +30,13 @@ module ryg_llr_valley
   localparam int unsigned IndexBits = LevelCountBits;
   localparam int unsigned PairSumBits = BinBits + 1;
   localparam int unsigned WindowMax = 7;
+  localparam int unsigned PairLowBits = BinBits / 2;
   localparam int unsigned MovingBits = PairSumBits + 3;
   localparam int unsigned MovingLowBits = MovingBits / 2;
   localparam int unsigned MovingHighBits = MovingBits - MovingLowBits;
   localparam int unsigned WideLevelBits = 11;
   localparam int unsigned RegionBits = 3;
+  localparam int unsigned SumLowBits = SumBits / 2;
   localparam int unsigned ConvCount = 2 * RegionCount;
   localparam int unsigned ConvTagBits = 4;
   localparam int unsigned LlrDiffBits = Log2Bits + 1;
@@ -224,36 +226,52 @@ module ryg_llr_valley
   // ===========================================================================
   // Valley pass: moving sum over the window, then the minimum in range
   // ===========================================================================
-  logic        [               2:0] half_width;
-  logic                             pad_active_q;
-  logic        [               2:0] pad_count_q;
-  logic                             element_valid;
-  logic        [   PairSumBits-1:0] element_value;
-  logic        [   PairSumBits-1:0] window_q         [WindowMax];
-  logic        [   PairSumBits-1:0] leaving_value;
-  logic                             diff_valid_s1;
-  logic signed [    MovingBits-1:0] diff_s1;
-  logic        [       IndexBits:0] element_index_q;
-  logic        [       IndexBits:0] diff_index_s1;
-  logic                             moving_valid_s2;
-  logic        [ MovingLowBits-1:0] moving_low_s2;
-  logic                             moving_carry_s2;
-  logic        [MovingHighBits-1:0] diff_high_s2;
-  logic        [       IndexBits:0] moving_index_s2;
-  logic                             moving_valid_s3;
-  logic        [ MovingLowBits-1:0] moving_low_s3;
-  logic        [MovingHighBits-1:0] moving_high_s3;
-  logic        [    MovingBits-1:0] moving_sum_s3;
-  logic        [       IndexBits:0] moving_index_s3;
-  logic        [    MovingBits-1:0] valley_sum_q;
-  logic        [     IndexBits-1:0] valley_index_q;
-  logic                             valley_found_q;
-  logic        [       IndexBits:0] center_index;
-  logic                             valley_pass_done;
+  logic [                        2:0] half_width;
+  logic                               pad_active_q;
+  logic [                        2:0] pad_count_q;
+  logic                               pair_valid;
+  logic                               pair_valid_q;
+  logic [              PairLowBits:0] pair_low_q;
+  logic [      BinBits-1:PairLowBits] pair_high_a_q;
+  logic [      BinBits-1:PairLowBits] pair_high_b_q;
+  logic                               element_valid;
+  logic [            PairSumBits-1:0] element_value;
+  logic [            PairSumBits-1:0] window_q         [WindowMax];
+  logic [            PairSumBits-1:0] leaving_value;
+  logic                               element_valid_s0;
+  logic [            PairSumBits-1:0] leaving_s0;
+  logic [                IndexBits:0] element_index_s0;
+  logic                               diff_valid_s1;
+  logic [          MovingLowBits-1:0] diff_low_s1;
+  logic                               diff_borrow_s1;
+  logic [PairSumBits-1:MovingLowBits] element_high_s1;
+  logic [PairSumBits-1:MovingLowBits] leaving_high_s1;
+  logic [                IndexBits:0] element_index_q;
+  logic [                IndexBits:0] diff_index_s1;
+  logic                               moving_valid_s2;
+  logic [          MovingLowBits-1:0] moving_low_s2;
+  logic                               moving_carry_s2;
+  logic [         MovingHighBits-1:0] diff_high_s2;
+  logic [                IndexBits:0] moving_index_s2;
+  logic                               moving_valid_s3;
+  logic [          MovingLowBits-1:0] moving_low_s3;
+  logic [         MovingHighBits-1:0] moving_high_s3;
+  logic [             MovingBits-1:0] moving_sum_s3;
+  logic [                IndexBits:0] moving_index_s3;
+  logic [             MovingBits-1:0] valley_sum_q;
+  logic [              IndexBits-1:0] valley_index_q;
+  logic                               valley_found_q;
+  logic [                IndexBits:0] center_index;
+  logic                               valley_pass_done;
 
-  assign half_width    = {1'b0, req_q.valley_width};
-  assign element_valid = ((state_q == StValley) && response_valid) || pad_active_q;
-  assign element_value = pad_active_q ? '0 : PairSumBits'(response_a) + PairSumBits'(response_b);
+  assign half_width = {1'b0, req_q.valley_width};
+  assign pair_valid = ((state_q == StValley) && response_valid) || pad_active_q;
+  assign element_valid = pair_valid_q;
+  assign element_value = {
+    (PairSumBits - PairLowBits)'(pair_high_a_q) + (PairSumBits - PairLowBits)'(pair_high_b_q)
+        + (PairSumBits - PairLowBits)'(pair_low_q[PairLowBits]),
+    pair_low_q[PairLowBits-1:0]
+  };
   assign leaving_value = window_q[{half_width[1:0], 1'b0}];
 
   // Trailing zero elements close the windows of the last h levels
@@ -270,6 +288,29 @@ module ryg_llr_valley
     end else if (pad_active_q) begin
       pad_active_q <= (pad_count_q != 3'd1);
       pad_count_q  <= pad_count_q - 1'b1;
+    end
+  end
+
+  // Bin pair sums, low half first and the high half at the window input
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid_q <= 1'b0;
+    end else begin
+      pair_valid_q <= pair_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_valid) begin
+      if (pad_active_q) begin
+        pair_low_q    <= '0;
+        pair_high_a_q <= '0;
+        pair_high_b_q <= '0;
+      end else begin
+        pair_low_q    <= {1'b0, response_a[PairLowBits-1:0]} + {1'b0, response_b[PairLowBits-1:0]};
+        pair_high_a_q <= response_a[BinBits-1:PairLowBits];
+        pair_high_b_q <= response_b[BinBits-1:PairLowBits];
+      end
     end
   end
 
@@ -298,27 +339,41 @@ module ryg_llr_valley
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      diff_valid_s1   <= 1'b0;
-      moving_valid_s2 <= 1'b0;
-      moving_valid_s3 <= 1'b0;
+      element_valid_s0 <= 1'b0;
+      diff_valid_s1    <= 1'b0;
+      moving_valid_s2  <= 1'b0;
+      moving_valid_s3  <= 1'b0;
     end else begin
-      diff_valid_s1   <= element_valid && (state_q == StValley);
-      moving_valid_s2 <= diff_valid_s1;
-      moving_valid_s3 <= moving_valid_s2;
+      element_valid_s0 <= element_valid && (state_q == StValley);
+      diff_valid_s1    <= element_valid_s0;
+      moving_valid_s2  <= diff_valid_s1;
+      moving_valid_s3  <= moving_valid_s2;
+    end
+  end
+
+  // The difference waits a cycle for the new element to land in slot 0, so that
+  // both of its operands come from registers. Its high half follows a cycle later.
+  always_ff @(posedge clk) begin
+    if (element_valid) begin
+      leaving_s0       <= leaving_value;
+      element_index_s0 <= element_index_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (element_valid) begin
-      diff_s1       <= $signed({3'b000, element_value}) - $signed({3'b000, leaving_value});
-      diff_index_s1 <= element_index_q;
+    if (element_valid_s0) begin
+      {diff_borrow_s1, diff_low_s1} <= {1'b0, window_q[0][MovingLowBits-1:0]}
+                                     - {1'b0, leaving_s0[MovingLowBits-1:0]};
+      element_high_s1 <= window_q[0][PairSumBits-1:MovingLowBits];
+      leaving_high_s1 <= leaving_s0[PairSumBits-1:MovingLowBits];
+      diff_index_s1 <= element_index_s0;
     end
   end
 
   // Moving sum, low half a cycle ahead of the high half with the carry between them
   logic [MovingLowBits:0] moving_low_sum;
 
-  assign moving_low_sum = {1'b0, moving_low_s2} + {1'b0, diff_s1[MovingLowBits-1:0]};
+  assign moving_low_sum = {1'b0, moving_low_s2} + {1'b0, diff_low_s1};
 
   always_ff @(posedge clk) begin
     if (pass_start) begin
@@ -326,7 +381,8 @@ module ryg_llr_valley
       moving_carry_s2 <= 1'b0;
     end else if (diff_valid_s1) begin
       {moving_carry_s2, moving_low_s2} <= moving_low_sum;
-      diff_high_s2 <= diff_s1[MovingBits-1:MovingLowBits];
+      diff_high_s2 <= MovingHighBits'(element_high_s1) - MovingHighBits'(leaving_high_s1)
+                    - MovingHighBits'(diff_borrow_s1);
       moving_index_s2 <= diff_index_s1;
     end
   end
@@ -419,15 +475,22 @@ module ryg_llr_valley
   // ===========================================================================
   // Region pass
   // ===========================================================================
-  logic signed [ LevelBits-1:0] region_level_q;
-  logic                         region_valid_s1;
-  logic        [RegionBits-1:0] region_s1;
-  logic        [   BinBits-1:0] region_a_s1;
-  logic        [   BinBits-1:0] region_b_s1;
-  logic        [RegionBits-1:0] region_d;
-  logic        [   SumBits-1:0] sum_a_q         [RegionCount];
-  logic        [   SumBits-1:0] sum_b_q         [RegionCount];
-  logic                         region_done_q;
+  logic signed [       LevelBits-1:0] region_level_q;
+  logic                               region_valid_s1;
+  logic        [      RegionBits-1:0] region_s1;
+  logic        [         BinBits-1:0] region_a_s1;
+  logic        [         BinBits-1:0] region_b_s1;
+  logic        [      RegionBits-1:0] region_d;
+  logic                               region_valid_s2;
+  logic        [      RegionBits-1:0] region_s2;
+  logic                               carry_a_s2;
+  logic                               carry_b_s2;
+  logic        [BinBits-1:SumLowBits] high_a_s2;
+  logic        [BinBits-1:SumLowBits] high_b_s2;
+  logic        [         SumBits-1:0] sum_a_q         [RegionCount];
+  logic        [         SumBits-1:0] sum_b_q         [RegionCount];
+  logic                               region_done_q;
+  logic                               region_done_s2;
 
   always_comb begin
     region_d = '0;
@@ -458,11 +521,40 @@ module ryg_llr_valley
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_valid_s2 <= 1'b0;
+      region_done_s2  <= 1'b0;
+    end else begin
+      region_valid_s2 <= region_valid_s1;
+      region_done_s2  <= region_done_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (response_valid && (state_q == StRegion)) begin
       region_s1   <= response_above ? RegionBits'(RegionCount - 1) : region_d;
       region_a_s1 <= response_a;
       region_b_s1 <= response_b;
+    end
+  end
+
+  // Region sums, low half first with its carry, high half a cycle later
+  logic [SumLowBits:0] low_sum_a;
+  logic [SumLowBits:0] low_sum_b;
+
+  assign low_sum_a = {1'b0, sum_a_q[region_s1][SumLowBits-1:0]}
+                   + {1'b0, region_a_s1[SumLowBits-1:0]};
+  assign low_sum_b = {1'b0, sum_b_q[region_s1][SumLowBits-1:0]}
+                   + {1'b0, region_b_s1[SumLowBits-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (region_valid_s1) begin
+      region_s2  <= region_s1;
+      carry_a_s2 <= low_sum_a[SumLowBits];
+      carry_b_s2 <= low_sum_b[SumLowBits];
+      high_a_s2  <= region_a_s1[BinBits-1:SumLowBits];
+      high_b_s2  <= region_b_s1[BinBits-1:SumLowBits];
     end
   end
 
@@ -477,13 +569,16 @@ module ryg_llr_valley
         sum_a_q[r] <= '0;
         sum_b_q[r] <= '0;
       end
-    end else if (region_valid_s1) begin
-      // One adder per region keeps the region choice off the sum path
-      for (int r = 0; r < RegionCount; r++) begin
-        if (region_s1 == RegionBits'(r)) begin
-          sum_a_q[r] <= sum_a_q[r] + SumBits'(region_a_s1);
-          sum_b_q[r] <= sum_b_q[r] + SumBits'(region_b_s1);
-        end
+    end else begin
+      if (region_valid_s1) begin
+        sum_a_q[region_s1][SumLowBits-1:0] <= low_sum_a[SumLowBits-1:0];
+        sum_b_q[region_s1][SumLowBits-1:0] <= low_sum_b[SumLowBits-1:0];
+      end
+      if (region_valid_s2) begin
+        sum_a_q[region_s2][SumBits-1:SumLowBits] <= sum_a_q[region_s2][SumBits-1:SumLowBits]
+            + (SumBits - SumLowBits)'(high_a_s2) + (SumBits - SumLowBits)'(carry_a_s2);
+        sum_b_q[region_s2][SumBits-1:SumLowBits] <= sum_b_q[region_s2][SumBits-1:SumLowBits]
+            + (SumBits - SumLowBits)'(high_b_s2) + (SumBits - SumLowBits)'(carry_b_s2);
       end
     end
   end
@@ -649,7 +744,7 @@ module ryg_llr_valley
           state_q <= StRegion;
         end
         StRegion: begin
-          if (region_done_q) begin
+          if (region_done_s2) begin
             state_q <= StConvert;
           end
         end
