@@ -157,6 +157,10 @@ module ryg_writer_records
   logic          [RecordBeatBits-1:0] beat_q;
   logic          [    OffsetBits-1:0] read_offset;
   logic          [   AxiAddrBits-1:0] record_addr_q;
+  logic                               record_carry_q;
+  logic          [      OffsetBits:0] record_low_sum;
+  logic          [   AxiAddrBits-1:0] record_read_addr;
+  logic          [   AxiAddrBits-1:0] record_load_addr;
   logic                               cursor_load;
   logic                               cursor_idle;
   logic                               record_done;
@@ -170,6 +174,17 @@ module ryg_writer_records
     end
   end
 
+  // The offset is added to the low bits on the way in, and the carry reaches the
+  // upper bits in the setup cycle, which keeps the 48-bit sum out of one cycle.
+  assign record_low_sum = {1'b0, read_head.page_addr[OffsetBits-1:0]} + {1'b0, read_offset};
+  assign record_read_addr = {
+    read_head.page_addr[AxiAddrBits-1:OffsetBits], record_low_sum[OffsetBits-1:0]
+  };
+  assign record_load_addr = {
+    record_addr_q[AxiAddrBits-1:OffsetBits] + (AxiAddrBits - OffsetBits)'(record_carry_q),
+    record_addr_q[OffsetBits-1:0]
+  };
+
   assign cursor_load = (state_q == RecordSetup) && !stop;
   assign record_done = (state_q == RecordRun) && beat_take
                      && (beat_q == RecordBeatBits'(ReadRecordBeats - 1));
@@ -179,6 +194,7 @@ module ryg_writer_records
       state_q         <= RecordIdle;
       page_selected_q <= 1'b0;
       record_addr_q   <= '0;
+      record_carry_q  <= 1'b0;
       beat_q          <= '0;
     end else if (stop) begin
       state_q <= RecordIdle;
@@ -188,11 +204,13 @@ module ryg_writer_records
           if (read_head_valid) begin
             state_q         <= RecordSetup;
             page_selected_q <= 1'b0;
-            record_addr_q   <= read_head.page_addr + AxiAddrBits'(read_offset);
+            record_addr_q   <= record_read_addr;
+            record_carry_q  <= record_low_sum[OffsetBits];
           end else if (page_head_valid) begin
             state_q         <= RecordSetup;
             page_selected_q <= 1'b1;
             record_addr_q   <= page_head.page_addr;
+            record_carry_q  <= 1'b0;
           end
         end
         RecordSetup: begin
@@ -223,7 +241,7 @@ module ryg_writer_records
       .rst_n      (rst_n),
       .clear      (stop),
       .load       (cursor_load),
-      .load_addr  (record_addr_q),
+      .load_addr  (record_load_addr),
       .load_beats (BeatIndexBits'(ReadRecordBeats)),
       .burst_valid(burst_valid),
       .burst_grant(burst_grant),
