@@ -169,6 +169,7 @@ module ryg_writer_job
   bin_pair_t                           hist_fifo_data;
   logic        [HistFifoCountBits-1:0] hist_fifo_count;
   logic                                hist_fifo_ready;
+  status_e                             job_status;
   status_e                             final_status;
 
   assign wr_sweep_job_ready = (state_q == JobIdle);
@@ -226,15 +227,9 @@ module ryg_writer_job
   assign post = (state_q == JobResponse) && sources_idle && writes_idle && cursor_idle
               && (hist_pending_q == '0) && !release_q;
 
-  always_comb begin
-    if (stop) begin
-      final_status = StatusAborted;
-    end else if ((status_q == StatusOk) && error_q) begin
-      final_status = StatusAxiWriteError;
-    end else begin
-      final_status = status_q;
-    end
-  end
+  // Status before the abort override, also carried by the job record
+  assign job_status = ((status_q == StatusOk) && error_q) ? StatusAxiWriteError : status_q;
+  assign final_status = stop ? StatusAborted : job_status;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,7 +432,7 @@ module ryg_writer_job
   always_comb begin
     job_header              = '0;
     job_header.job_id       = job_q.job_id;
-    job_header.status       = ((status_q == StatusOk) && error_q) ? StatusAxiWriteError : status_q;
+    job_header.status       = job_status;
     job_header.set_index    = job_q.set_index;
     job_header.set_used     = job_q.set_used;
     job_header.held         = job_q.held;
