@@ -542,6 +542,16 @@ module tb_fetch;
       release_buffer(buffer);
       buffer = 1 - buffer;
     end
+
+    // A whole map that crosses a 128 MB boundary carries into the upper address
+    begin
+      logic [AxiAddrBits-1:0] addr = random_addr();
+      addr = {addr[AxiAddrBits-1:27], 15'h7fff, 12'(BoundaryBytes - 8 * $urandom_range(1, 20))};
+      request(buffer, addr, 2560);
+      wait_loaded(buffer);
+      read_maps(1 << buffer);
+      release_buffer(buffer);
+    end
     wait_idle();
   endtask
 
