@@ -46,8 +46,12 @@ void PhyModel::drive(PhyOut& out) {
 
   prepare_beat();
   out_cmd_ready_ = state_ == State::kIdle && trailing_left_ == 0;
-  if (out_cmd_ready_ && cmd_ready_probability < 1.0)
+  if (out_cmd_ready_ && cmd_ready_probability < 1.0) {
     out_cmd_ready_ = rng_.chance(cmd_ready_probability);
+    idle_refusal_ = !out_cmd_ready_;
+  } else {
+    idle_refusal_ = false;
+  }
   out.cmd_ready = out_cmd_ready_;
   out.data_valid = beat_offered_;
   out.data = beat_offered_ ? beat_data_ : 0;
@@ -172,6 +176,7 @@ void PhyModel::step(const PhyIn& in, bool in_reset) {
 
   // Entry transfer
   const bool transfer = in.cmd_valid && out_cmd_ready_ && !in.flush && !in_reset;
+  if (in.cmd_valid && idle_refusal_ && !in.flush && !in_reset) refused_cycles.push_back(*cycle_);
   if (state_ == State::kWait && wait_left_ > 0) --wait_left_;
   if (state_ == State::kDout && latency_left_ > 0) --latency_left_;
   if (transfer) accept(in.cmd_entry);

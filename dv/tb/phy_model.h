@@ -87,6 +87,8 @@ class PhyModel {
   uint64_t stall_cycles = 0;        // beat presented, data_ready low, outside reset
   uint64_t ready_low_cycles = 0;    // data_ready low outside reset
   uint64_t stray_beats_sent = 0;    // beats sent after a flush
+  // Cycles in which an idle PHY refused a presented entry, in order
+  std::vector<uint64_t> refused_cycles;
   bool busy() const { return state_ != State::kIdle || trailing_left_ > 0; }
   bool in_dout() const { return state_ == State::kDout; }
   int burst_beats_sent() const { return beat_index_; }
@@ -128,6 +130,7 @@ class PhyModel {
   bool last_transfer_ = false;
   uint32_t last_entry_ = 0;
   bool out_cmd_ready_ = false;
+  bool idle_refusal_ = false;
 };
 
 }  // namespace tb

@@ -98,26 +98,32 @@ def main():
         return 1
     os.makedirs(args.log_dir, exist_ok=True)
 
+    # A known issue names a test, or one run of it as NAME:SEED
+    def reason_for(name, seed):
+        return known.get(f"{name}:{seed}", known.get(name))
+
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, args.binary, args.log_dir, args.timeout, test)
                    for test in tests]
         for future in futures:
             name, seed, passed, detail, seconds, figures, log_path = future.result()
-            outcomes.append((name, passed, figures))
-            if passed and name in known:
+            reason = reason_for(name, seed)
+            listed = reason is not None
+            outcomes.append((listed, passed, figures))
+            if passed and listed:
                 print(f"PASS {name} seed {seed} ({seconds:.0f} s), listed as a known issue: fixed")
             elif passed:
                 print(f"PASS {name} seed {seed} ({seconds:.0f} s)")
-            elif name in known:
-                print(f"KNOWN {name} seed {seed}: {detail} [{known[name]}]")
+            elif listed:
+                print(f"KNOWN {name} seed {seed}: {detail} [{reason}]")
             else:
                 print(f"FAIL {name} seed {seed}: {detail} (log {log_path})")
             sys.stdout.flush()
 
-    failed = sum(1 for name, passed, _ in outcomes if not passed and name not in known)
-    known_failed = sum(1 for name, passed, _ in outcomes if not passed and name in known)
-    fixed = sum(1 for name, passed, _ in outcomes if passed and name in known)
+    failed = sum(1 for listed, passed, _ in outcomes if not passed and not listed)
+    known_failed = sum(1 for listed, passed, _ in outcomes if not passed and listed)
+    fixed = sum(1 for listed, passed, _ in outcomes if passed and listed)
     passed = sum(1 for _, ok, _ in outcomes if ok)
     stalls = max((f.get("stall_cycles", 0) for _, _, f in outcomes), default=0)
     gap = max((f.get("last_beat_to_next_level", 0) for _, _, f in outcomes), default=0)
@@ -125,6 +131,18 @@ def main():
           f"{known_failed} known issues, {fixed} fixed")
     print(f"largest stall count {stalls} (target 0), largest last-beat-to-next-level gap "
           f"{gap} cycles (target 16)")
+
+    # Worst figures over every run, abort-to-idle from every abort figure
+    aborts = [value for _, _, f in outcomes for name, value in f.items()
+              if name.startswith("abort_")]
+    bisect = max((f.get("bisect_last_beat_to_next_level", 0) for _, _, f in outcomes),
+                 default=0)
+    if aborts:
+        print(f"worst abort to idle {max(aborts)} cycles over {len(aborts)} abort figures "
+              f"(target 32)")
+    else:
+        print("worst abort to idle: no run reported it")
+    print(f"worst bisecting last-beat-to-next-level gap {bisect} cycles (no target)")
     return 1 if failed else 0
 
 

@@ -608,11 +608,22 @@ void Scoreboard::measure_gaps(const Ticket& ticket, const JobReport& report) {
     const PhyBurst& burst = bursts[static_cast<size_t>(sequence[index].burst)];
     const size_t next = static_cast<size_t>(burst.entry) + 1;
     if (next >= entries.size()) continue;
-    const uint64_t gap = entries[next].cycle - burst.last_cycle;
+    const uint64_t raw = entries[next].cycle - burst.last_cycle;
+    uint64_t gap = raw;
+
+    // The PHY accepts an entry only when it can start it, so a cycle in which
+    // an idle PHY refused the presented entry is the PHY's delay, not the block's
+    if (gap_excludes_phy_refusals) {
+      const auto& refused = bench_.phy.refused_cycles;
+      const auto first = std::upper_bound(refused.begin(), refused.end(), burst.last_cycle);
+      const auto last = std::lower_bound(refused.begin(), refused.end(), entries[next].cycle);
+      gap -= static_cast<uint64_t>(std::max<std::ptrdiff_t>(last - first, 0));
+    }
     if (ticket.desc.order == ryg::ORDER_BISECTING) {
       largest_bisect_gap = std::max(largest_bisect_gap, gap);
     } else {
       largest_gap = std::max(largest_gap, gap);
+      largest_raw_gap = std::max(largest_raw_gap, raw);
       ++gap_samples;
     }
   }
@@ -624,6 +635,9 @@ void Scoreboard::print_figures() const {
   std::printf("figure last_beat_to_next_level %llu cycles over %llu level changes (target 16)\n",
               static_cast<unsigned long long>(largest_gap),
               static_cast<unsigned long long>(gap_samples));
+  if (gap_excludes_phy_refusals)
+    std::printf("figure last_beat_to_next_level_raw %llu cycles with PHY refusals\n",
+                static_cast<unsigned long long>(largest_raw_gap));
   if (largest_bisect_gap)
     std::printf("figure bisect_last_beat_to_next_level %llu cycles\n",
                 static_cast<unsigned long long>(largest_bisect_gap));

@@ -84,8 +84,15 @@ class Scoreboard {
   void check_llr_registers(const ryg::Expected& expected);
   ryg::Model& model() { return model_; }
 
+  // Index of the PHY entry where the next job's entries are looked for
+  size_t entry_cursor() const { return entry_cursor_; }
+
   // Figures
   uint64_t largest_gap = 0;
+  // With this set, largest_gap leaves out the cycles in which the PHY refused
+  // the presented entry, and largest_raw_gap keeps the gap as seen
+  bool gap_excludes_phy_refusals = false;
+  uint64_t largest_raw_gap = 0;
   uint64_t gap_samples = 0;
   uint64_t largest_bisect_gap = 0;
   uint64_t offsets_checked = 0;
