@@ -937,8 +937,10 @@ record slots of a bisecting page are not written.
 ---------------
 
 The job record is written for every job that ran, that is every status other
-than INVALID_DESCRIPTOR, FLUSHED and ABORTED. Beats are 64-bit little-endian
-words.
+than INVALID_DESCRIPTOR, FLUSHED and ABORTED. An abort that meets a record
+whose burst has already started lets that burst complete (section 11.1), so the
+record of an aborted job can reach memory, holding the status known when the
+record was formed. Beats are 64-bit little-endian words.
 
 ====== ======== ============================================================
 Beat   Bits     Field
