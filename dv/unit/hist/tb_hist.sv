@@ -918,6 +918,67 @@ module tb_hist;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Release against a set becoming HELD
+  // ---------------------------------------------------------------------------
+  // The software release of the owned set is driven from two cycles before to
+  // two cycles after the writer release that makes it HELD. It takes effect
+  // only in a later cycle, when the set is already HELD.
+  task automatic phase_release_meets_hold();
+    int set;
+    bit met;
+
+    for (int other = 0; other < SetCount; other++) begin
+      if (model_state[other] == SetHeld) begin
+        software_release(other);
+      end
+    end
+
+    for (int offset = -2; offset <= 2; offset++) begin
+      acquire(1'b1);
+      cycles(2);
+      check_states();
+      wait_set_ready();
+      set = model_owner;
+      met = 1'b0;
+
+      fork
+        begin
+          cycles(2);
+          wr_hist_release = 1'b1;
+          @(negedge clk);
+          wr_hist_release = 1'b0;
+        end
+        begin
+          cycles(2 + offset);
+          regs_hist_release[set] = 1'b1;
+          @(negedge clk);
+          regs_hist_release = '0;
+        end
+        begin
+          repeat (5) begin
+            @(posedge clk);
+            met |= wr_hist_release && regs_hist_release[set];
+          end
+        end
+      join
+
+      if (met != (offset == 0)) begin
+        fail($sformatf("offset %0d: releases met %0b", offset, met));
+      end
+      model_state[set] = (offset > 0) ? SetFree : SetHeld;
+      model_clearing   = 1'b0;
+      cycles(2);
+      check_states();
+
+      if (model_state[set] == SetHeld) begin
+        software_release(set);
+        cycles(2);
+        check_states();
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
@@ -925,6 +986,7 @@ module tb_hist;
     seen_saturations = 0;
     phase_reset();
     phase_acquire_order();
+    phase_release_meets_hold();
     phase_updates();
     phase_saturation();
     phase_stop_in_clear();
