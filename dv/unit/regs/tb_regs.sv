@@ -386,6 +386,8 @@ module tb_regs;
   bit pop_met_post = 1'b0;
   bit abort_met_post = 1'b0;
   longint abort_cycle = 0;
+  longint resume_cycle = 0;
+  longint halt_cycle = 0;
   table_write_t table_write_log[$];
   table_write_t table_read_log[$];
 
@@ -393,7 +395,11 @@ module tb_regs;
     if (rst_n) begin
       if (regs_queue_push) count_push++;
       if (regs_queue_pop) count_pop++;
-      if (regs_queue_resume) count_resume++;
+      if (regs_queue_resume) begin
+        count_resume++;
+        resume_cycle = cycle;
+      end
+      if (sweep_queue_halt) halt_cycle = cycle;
       if (regs_engine_abort) begin
         count_abort++;
         abort_cycle = cycle;
@@ -1865,6 +1871,54 @@ module tb_regs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // RESUME against a halt
+  // ---------------------------------------------------------------------------
+  // The queue starts halted with one job waiting. The halt is pulsed from two
+  // cycles before to two cycles after the cycle in which the RESUME pulse
+  // reaches the queue, and a halt in that cycle or later leaves it halted.
+  task automatic test_resume_meets_halt();
+    logic [31:0] status;
+    logic [15:0] job_id;
+    bit          halted;
+    bit          met = 1'b0;
+
+    for (int unsigned offset = 0; offset < 5; offset++) begin
+      job_id = 16'h0700 + 16'(offset);
+      pulse(sweep_queue_halt);
+      push_job(job_id);
+      take_none();
+
+      fork
+        command(CmdResume);
+        begin
+          repeat (offset) @(negedge clk);
+          pulse(sweep_queue_halt);
+        end
+      join
+      wait_cycles(2);
+
+      halted = halt_cycle >= resume_cycle;
+      met |= halt_cycle == resume_cycle;
+      status_read(status);
+      if (status[StatusHalted] != halted) begin
+        $fatal(1, "halt %0d cycles after RESUME: STATUS.HALTED %0d, expected %0d",
+               halt_cycle - resume_cycle, status[StatusHalted], halted);
+      end
+      if (halted) begin
+        take_none();
+        command(CmdResume);
+      end
+      take_expect(job_id);
+      writer_post(random_cmpl(job_id, StatusOk));
+      command(CmdPop);
+    end
+
+    if (!met) $fatal(1, "no halt met the RESUME pulse");
+    expect_counts(0, 0, 1'b0, 1'b0);
+    irq_clear_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Resets
   // ---------------------------------------------------------------------------
   task automatic reset_stubs();
@@ -1992,6 +2046,7 @@ module tb_regs;
     test_hist_reads();
     test_status_llr();
     test_random();
+    test_resume_meets_halt();
     test_reset_in_traffic();
     test_access_in_reset();
     test_access_after_reset();
