@@ -19,8 +19,7 @@ SystemVerilog, against their own models. Every run has the bound assertion
 checkers on.
 
 A feature counts as verified when a listed test passes and the listed cover
-points were hit. A row whose tests read "none yet" names a cover point that no
-test reaches so far. Cover points are ``cover property`` statements in checkers
+points were hit. Cover points are ``cover property`` statements in checkers
 bound to the unit whose ports or state they watch (``rtl/chk/cover.f``), so a
 hit may come from a top-level test or from a unit testbench. ``make coverage``
 runs every top-level test and unit testbench with line, branch and cover point
@@ -220,7 +219,7 @@ Feature                                Tests                            Cover po
 ====================================== ================================ ====================================
 Write bursts under back-pressure       slc_sweep_*, classify_*,         ``c_aw_stall``, ``c_w_stall``
                                        test-writer
-8 write bursts outstanding             none yet                         ``c_writes_outstanding_max``
+8 write bursts outstanding             writes_outstanding               ``c_writes_outstanding_max``
 Read bursts of the class maps, up to 4 classify_*, test-fetch           ``c_ar_stall``,
 outstanding                                                             ``c_reads_outstanding_max``
 Write and read error responses         axi_write_error, axi_read_error, ``c_write_error_response``,
@@ -336,10 +335,24 @@ Abort in the cycle a job would leave the   test-regs                        ``c_
 queue
 CMD.PUSH while FLUSHED entries wait        test-regs                        ``c_queue_push_flush_pending``
 Command table write and a pending restore  restore_timeout                  ``c_table_write_refused``
-Release and a set becoming HELD            none yet                         ``c_hist_release_meets_hold``
-CMD.RESUME and a restore timeout           none yet                         ``c_queue_resume_meets_halt``
+Release and a set becoming HELD            test-hist                        ``c_hist_release_meets_hold``
+CMD.RESUME and a restore timeout           test-regs                        ``c_queue_resume_meets_halt``
 Abort while the queue is halted            test-regs                        ``c_queue_abort_halted``
 ========================================== ================================ ====================================
+
+A same-cycle meeting is reached by sweeping one request over a window of
+cycles around the other, and the outcome is checked at every offset. In
+``test-hist`` the software release of the owned set is driven from two cycles
+before to two cycles after the writer release that makes it HELD. Only a
+release after that cycle frees the set. In ``test-regs`` the halt is pulsed
+from two cycles before to two cycles after the cycle in which the RESUME
+pulse reaches the queue. A halt in that cycle or later leaves the queue
+halted, and the job waits for the next RESUME. The top-level test
+``writes_outstanding`` runs one job for every write response latency from 64
+to 79 cycles and one at 300 cycles. This moves the first response across the
+16 cycles of the eighth burst, and the test checks that no more than 8 bursts
+are outstanding, that 8 are reached, that every result word is written, and
+that no completion is posted while a response is due.
 
 7. Targets
 ==========
@@ -480,3 +493,24 @@ Cover point                               Unit      Condition
 ``c_reset_writes_outstanding``            writer    Reset with write bursts outstanding or a W
                                                     burst in progress
 ========================================= ========= =================================================
+
+9. Coverage
+===========
+
+``make coverage`` runs every top-level test and unit testbench with line,
+branch and cover point counting. It fails when line or branch coverage of
+the RTL, checkers excluded, is below the 90% that is required, when an
+exclusion no longer matches its line, or when a cover point of section 8 was
+not hit. Each exclusion gives its reason.
+
+The figures below were measured by ``make coverage``. The coverage notes,
+Rayong-RLS coverage, section 3, give them for each unit, and section 5 of
+those notes lists the points that are still uncovered.
+
+============================== ============ ====================
+Measure                        Target       Measured
+============================== ============ ====================
+Lines of the RTL               90%          99.1% (880/888)
+Branches of the RTL            90%          99.7% (862/865)
+Cover points of section 8      All          109 of 109
+============================== ============ ====================

@@ -14,6 +14,8 @@ COV_CHECKERS := $(shell cat $(COV_CHK_F) 2>/dev/null)
 COV_DUMP     := $(COV_DIR)/ryg_cover_dump.sv
 COV_TOP      := $(COV_BUILD)/top/ryg_rls_tb
 COV_TOP_LIST := $(COV_BUILD)/top_tests.txt
+COV_TESTS    ?= $(TOP_TESTS)
+COV_MERGED   := $(COV_BUILD)/merged.dat
 COV_JOBS     ?= 2
 COV_SCRIPT   := $(COV_DIR)/coverage.py
 COV_RTL      := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
@@ -44,22 +46,36 @@ COV_ARGS_sweep = +verilator+seed+1
 
 COV_UNIT_BINS := $(foreach unit,$(COV_UNITS),$(COV_BUILD)/unit-$(unit)/Vtb_$(unit))
 
+# Every run writes its own data file, named after the test and seed or the unit
+COV_UNIT_DATS := $(foreach unit,$(COV_UNITS),$(COV_DAT)/unit-$(unit).dat)
+
 .PHONY: coverage coverage-build
 
 # The report runs even when a run fails, so that the figures are always
 # printed, and the target fails afterwards.
 coverage: coverage-build
-	rm -rf $(COV_DAT) $(COV_BUILD)/logs
+	rm -rf $(COV_DAT) $(COV_BUILD)/logs $(COV_BUILD)/annotate
 	mkdir -p $(COV_DAT) $(COV_BUILD)/logs
+	awk '{sub(/[#].*/, "")} NF {print $$0, "+verilator+coverage+file+$(COV_DAT)/top-" $$1 "-" $$2 ".dat"}' \
+	  $(COV_TESTS) > $(COV_TOP_LIST)
 	@status=0; \
-	$(PYTHON) $(COV_SCRIPT) toplist $(TOP_TESTS) $(COV_TOP_LIST) $(COV_DAT) || status=1; \
 	$(PYTHON) $(TB_DIR)/run_top_tests.py $(COV_TOP) $(COV_TOP_LIST) $(TOP_KNOWN) \
 	  $(COV_BUILD)/logs --jobs $(COV_JOBS) || status=1; \
 	$(foreach unit,$(COV_UNITS),$(call COV_UNIT_RUN,$(unit))) \
-	$(PYTHON) $(COV_SCRIPT) report --tests $(TOP_TESTS) --units $(COV_UNITS) \
-	  --dat-dir $(COV_DAT) --out $(COV_BUILD) --exclusions $(COV_DIR)/exclusions.txt \
-	  --plan doc/test_plan.rst --cover-list $(COV_CHK_F) \
-	  --verilator-coverage $(VERILATOR_COVERAGE) || status=1; \
+	present=; \
+	for dat in $$(awk '{sub(/^[+]verilator[+]coverage[+]file[+]/, "", $$NF); print $$NF}' \
+	             $(COV_TOP_LIST)) $(COV_UNIT_DATS); do \
+	  if [ -f $$dat ]; then present="$$present $$dat"; \
+	  else echo "FAIL coverage: no data file $$dat"; status=1; fi; \
+	done; \
+	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $$present > $(COV_BUILD)/merge.log 2>&1 || \
+	  { cat $(COV_BUILD)/merge.log; echo "FAIL coverage: merge"; status=1; }; \
+	$(VERILATOR_COVERAGE) --annotate $(COV_BUILD)/annotate --annotate-points --annotate-min 1 \
+	  $(COV_MERGED) > $(COV_BUILD)/annotate.log 2>&1 || \
+	  { cat $(COV_BUILD)/annotate.log; echo "FAIL coverage: annotation"; status=1; }; \
+	$(PYTHON) $(COV_SCRIPT) $(COV_MERGED) --exclusions $(COV_DIR)/exclusions.txt \
+	  --plan doc/test_plan.rst --cover-list $(COV_CHK_F) > $(COV_BUILD)/report.txt 2>&1 || status=1; \
+	cat $(COV_BUILD)/report.txt; \
 	exit $$status
 
 coverage-build: $(COV_TOP) $(COV_UNIT_BINS)
