@@ -46,6 +46,33 @@ Target              Bench and scope
 ``test-writer``     Result writer, AXI bursts, responses, abort, reset
 =================== ======================================================
 
+2.1 Random job streams
+----------------------
+
+The tests ``random_stream``, ``random_stream_abort`` and
+``random_stream_reset`` each run 20 to 40 jobs from a fixed seed and check
+every job against the reference model. Jobs come in segments of one vendor
+profile and cell mode. They draw every level and order, sweeps that end on a
+level's limit or pass it by up to one step, starts at -128 and +127, the full
+range one code apart, 1 to 16 repeats, 1 to 4 pages, page lengths of 1 to
+2,560 beats and every descriptor flag, and about one job in twelve fails a
+descriptor check. Each segment draws PHY command back-pressure, DOUT latency,
+beat gaps and stray beats, and AXI ready probabilities and latencies.
+Completions are popped late, some segments fill all 16 completion slots, and
+held sets are read back and released at random times.
+
+The abort and reset streams abort or reset at random points. Each time they
+check the 32-cycle abort bound, the flush, the completion order, the pending
+restore, the reset values and an access in the first cycle after the event.
+Every level change must take at most 16 cycles from the last beat to the first
+entry of the next level, not counting cycles in which an idle PHY refused the
+presented entry, and ``phy_data_ready`` must never be low outside reset.
+
+The streams leave some checks out. Bins read during a sweep are not compared
+with the model, counters are not judged in segments with an abort, and the
+streams draw no PHY timeout, length error or AXI error, which the directed
+tests of section 3.8 cover.
+
 3. Features
 ===========
 
