@@ -113,6 +113,33 @@ module ryg_cmd_seq_chk
   a_dout_credit :
   assert property (@(posedge clk) disable iff (!rst_n) dout_presented |-> dlt_seq_credit);
 
+  // A DOUT newly presented takes credit that was high, for its own context, in
+  // the cycle before, and never the credit of a DOUT that transferred then
+  logic entry_held_q;
+  logic dout_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_held_q <= 1'b0;
+    end else begin
+      entry_held_q <= phy_cmd_valid && !phy_cmd_ready;
+    end
+  end
+
+  assign dout_new = dout_presented && !entry_held_q;
+
+  a_dout_new_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 dout_new |-> $past(
+      dlt_seq_credit
+  ) && !$past(
+      seq_dlt_dout_start
+  ));
+
+  a_dout_new_context :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 dout_new |-> seq_dlt_ctx == $past(
+      seq_dlt_ctx, 2
+  ));
+
   a_dout_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_accept |=> !phy_cmd_valid ##1 !dout_presented);

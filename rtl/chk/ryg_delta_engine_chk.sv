@@ -36,18 +36,28 @@ module ryg_delta_engine_chk
     input logic                           dlt_regs_busy,
 
     // Internal
-    input slot_t [ SlotCount-1:0] slots,
-    input logic  [FlightBits-1:0] in_flight,
-    input logic                   end_valid,
-    input logic  [   TagBits-1:0] end_tag,
-    input logic                   beat_overflow,
-    input logic                   state_overflow,
-    input logic                   class_overflow,
-    input logic                   queue_overflow,
-    input logic                   window_error,
-    input logic                   cell_order_error,
-    input logic  [           1:0] window_filling,
-    input logic  [           1:0] window_dumping
+    input logic                       flush,
+    input logic                       beat_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the control fields of the beat and of stage 2 are checked
+    input beat_t                      beat_head,
+    input stage_t                     s2_stage,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                       beat_pop,
+    input logic   [BeatCountBits-1:0] beat_count,
+    input logic                       end_error,
+    input slot_t  [    SlotCount-1:0] slots,
+    input logic   [   FlightBits-1:0] in_flight,
+    input logic                       end_valid,
+    input logic   [      TagBits-1:0] end_tag,
+    input logic                       beat_overflow,
+    input logic                       state_overflow,
+    input logic                       class_overflow,
+    input logic                       queue_overflow,
+    input logic                       window_error,
+    input logic                       cell_order_error,
+    input logic   [              1:0] window_filling,
+    input logic   [              1:0] window_dumping
 );
 
   // ---------------------------------------------------------------------------
@@ -129,6 +139,47 @@ module ryg_delta_engine_chk
   // ---------------------------------------------------------------------------
   a_cell_order :
   assert property (@(posedge clk) disable iff (!rst_n) !cell_order_error);
+
+  // Entries of a read reach the cell stage with indices 0, 1, 2 and so on,
+  // each once, and a read ends clean only on its page_beats-th beat
+  logic [BeatIndexBits-1:0] cell_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_index_q <= '0;
+    end else if (flush) begin
+      cell_index_q <= '0;
+    end else if (beat_pop) begin
+      cell_index_q <= beat_head.last ? '0 : beat_head.index + 1'b1;
+    end
+  end
+
+  a_cell_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_pop && !flush |-> beat_valid && (beat_head.index == cell_index_q));
+
+  a_clean_end_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_pop && !flush && beat_head.last && !beat_head.error |->
+      !beat_head.marker && (beat_head.index + 1'b1 == slots[beat_head.tag[0]].beats));
+
+  a_end_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_valid && !end_error |=> dlt_sweep_read_done);
+
+  a_end_length_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_valid && end_error |=> dlt_sweep_length_error);
+
+  a_done_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 (dlt_sweep_read_done || dlt_sweep_length_error) |-> $past(
+      end_valid
+  ));
+
+  a_stop_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sweep_unit_stop |=> (beat_count == '0) && !s2_stage.valid && !end_valid ##1 !end_valid);
 
   a_in_flight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight <= FlightBits'(SlotCount));
