@@ -18,6 +18,7 @@ DELTA_SOURCES  := rtl/ryg_pkg.sv \
 test-delta:
 	mkdir -p $(DELTA_BUILD)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 --top-module tb_delta \
+	  $(if $(UNIT_CXX_OPT),-MAKEFLAGS "$(UNIT_CXX_OPT)") \
 	  -Mdir $(DELTA_BUILD) -o Vtb_delta $(DELTA_SOURCES) > $(DELTA_BUILD)/build.log 2>&1 || \
 	  { cat $(DELTA_BUILD)/build.log; exit 1; }
 	$(DELTA_BUILD)/Vtb_delta > $(DELTA_BUILD)/run.log 2>&1; status=$$?; \

@@ -13,6 +13,7 @@ FETCH_UNIT_SOURCES := rtl/ryg_pkg.sv rtl/common/ryg_fifo.sv rtl/common/ryg_ram_1
 test-fetch:
 	@mkdir -p $(FETCH_UNIT_DIR)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 --top-module tb_fetch \
+	  $(if $(UNIT_CXX_OPT),-MAKEFLAGS "$(UNIT_CXX_OPT)") \
 	  --Mdir $(FETCH_UNIT_DIR) -o tb_fetch $(FETCH_UNIT_SOURCES) >$(FETCH_UNIT_DIR)/build.log 2>&1 \
 	  || { cat $(FETCH_UNIT_DIR)/build.log; exit 1; }
 	$(FETCH_UNIT_DIR)/tb_fetch >$(FETCH_UNIT_DIR)/run.log 2>&1; status=$$?; tail -n 5 $(FETCH_UNIT_DIR)/run.log; \

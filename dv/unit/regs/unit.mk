@@ -22,6 +22,7 @@ REGS_UNIT_SOURCES := \
 REGS_UNIT_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 test-regs:
+	mkdir -p $(REGS_UNIT_BUILD)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal --quiet --top-module tb_regs -j 2 \
 	  -MAKEFLAGS "$(REGS_UNIT_CXX_OPT) --quiet" --Mdir $(REGS_UNIT_BUILD) -o Vtb_regs \
 	  $(REGS_UNIT_SOURCES) > /dev/null

@@ -20,4 +20,5 @@ test-sweep: $(SWEEP_BUILD)/Vtb_sweep
 $(SWEEP_BUILD)/Vtb_sweep: $(SWEEP_SOURCES) $(SWEEP_INCLUDES) rtl/sweep/sweep.f
 	mkdir -p $(SWEEP_BUILD)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -j 2 --top-module tb_sweep \
+	  $(if $(UNIT_CXX_OPT),-MAKEFLAGS "$(UNIT_CXX_OPT)") \
 	  -I$(SWEEP_TB_DIR) --Mdir $(SWEEP_BUILD) -o Vtb_sweep $(SWEEP_SOURCES)
