@@ -1202,6 +1202,15 @@ module tb_writer;
     cfg.gap_max = 0;
     cfg.reset_before = 1'b1;
     jobs.push_back(cfg);
+
+    // A slow W channel fills the histogram buffer during the dump
+    cfg = default_cfg("hist buffer full", 64'h0000_E200_0000);
+    cfg.hist_dump = 1'b1;
+    cfg.aw_ready_percent = 100;
+    cfg.w_ready_percent = 5;
+    cfg.hist_ready_percent = 100;
+    cfg.hist_latency_max = 1;
+    jobs.push_back(cfg);
   endtask
 
   initial begin : test
