@@ -1,12 +1,11 @@
 # =============================================================================
 # mutants.mk
-# Mutant runs against the unit tests
+# Mutant runs against the unit tests and equivalence proofs
 # =============================================================================
 
-# Units whose rows all run in continuous integration. The sweep controller,
-# delta engine, LLR unit and writer join once their survivors have a test or
-# an equivalence proof.
-MUTANT_UNITS ?= regs seq hist fetch
+# Every unit's rows run in continuous integration. A unit test build takes two
+# cores, so four runs at once fill eight.
+MUTANT_UNITS ?= regs seq sweep delta hist fetch llr writer
 MUTANT_JOBS  ?= 4
 
 .PHONY: mutants

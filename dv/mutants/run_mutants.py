@@ -6,7 +6,9 @@
 
 import argparse
 import concurrent.futures
+import difflib
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -15,31 +17,35 @@ import time
 
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join("dv", "mutants", "mutants.tsv")
+PROOFS = os.path.join("dv", "mutants", "equivalence.sby")
 
 # Sources copied for every run, never edited in place
 COPIED = ["rtl", "dv", "sw", "Makefile", "tools"]
 
 JOBS_MAX = 4
 WAIVERS_MAX = 2
+TIMEOUT = 900
 
-# A time-out of the whole make run is this many times the unmutated run, and at
-# least TIMEOUT_MIN seconds, because build time varies on a shared machine.
-TIMEOUT_FACTOR = 4
-TIMEOUT_MIN = 300
+# Unit tests of a mutant are built without C++ optimization, because the build
+# takes far longer than the run
+CXX_OPT = "UNIT_CXX_OPT=OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 KILLED = "killed"
+EQUIVALENT = "equivalent"
 SURVIVED = "survived"
+NOT_PROVED = "not proved"
 BUILD_ERROR = "build error"
 TIME_OUT = "time-out"
 LINE_GONE = "line gone"
 NO_BASELINE = "baseline failed"
+PASSING = (KILLED, EQUIVALENT)
 
 FAILURE_MARKS = ("watchdog", "Assertion failed", "assert", "$fatal", "%Error", "FAIL",
                  "mismatch", "expected")
 
 
 # =============================================================================
-# Table
+# Table and proofs
 # =============================================================================
 def read_table(path):
     rows = []
@@ -75,6 +81,90 @@ def check_table(rows):
             len(waivers), " ".join(waivers), WAIVERS_MAX))
 
 
+def proof_tasks(source):
+    """Rows with an equivalence proof, by the task names of the proof file."""
+    tasks = set()
+    with open(os.path.join(source, PROOFS), encoding="utf-8") as handle:
+        section = None
+        for line in handle:
+            found = re.match(r"^\[(\w+)\]", line)
+            if found:
+                section = found.group(1)
+            elif section == "tasks" and line.split():
+                tasks.add(line.split()[0].upper())
+    return tasks
+
+
+# =============================================================================
+# The row's line in the copy
+# =============================================================================
+def holds(text, old):
+    return text.split("//")[0].strip() == old
+
+
+def git(*arguments):
+    result = subprocess.run(["git", "-C", ROOT] + list(arguments), capture_output=True,
+                            text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def drawn_lines(row):
+    """The row's file as it stood when the row was drawn, from git, or None.
+
+    That is the newest version of the file, up to the commit that added the row,
+    whose numbered line holds the old text.
+    """
+    key = "\t".join([row["id"], row["unit"], row["file"], row["line"]]) + "\t"
+    added = (git("log", "--reverse", "--format=%H", "-S", key, "--", TABLE) or "").split()
+    index = int(row["line"]) - 1
+    history = git("log", "--format=%H", added[0] if added else "HEAD", "--", row["file"])
+    for commit in (history or "").split()[:50]:
+        lines = (git("show", "{}:{}".format(commit, row["file"])) or "").split("\n")
+        if index < len(lines) and holds(lines[index], row["old"]):
+            return lines
+    return None
+
+
+def find_line(lines, row, drawn):
+    """Index of the row's line in lines, or None when the line is gone.
+
+    The line is followed through a diff against the file as drawn, so edits
+    above it move it and a second line of the same text is never taken. Without
+    that file, only the numbered line or a line whose text is unique is taken.
+    """
+    index = int(row["line"]) - 1
+    if drawn is None:
+        if index < len(lines) and holds(lines[index], row["old"]):
+            return index
+        found = [number for number, text in enumerate(lines) if holds(text, row["old"])]
+        return found[0] if len(found) == 1 else None
+    matcher = difflib.SequenceMatcher(None, drawn, lines, autojunk=False)
+    for tag, old_start, old_end, new_start, new_end in matcher.get_opcodes():
+        if old_start <= index < old_end:
+            if tag == "equal":
+                return new_start + index - old_start
+            found = [number for number in range(new_start, new_end)
+                     if holds(lines[number], row["old"])]
+            return found[0] if len(found) == 1 else None
+    return None
+
+
+def apply_row(directory, row, drawn):
+    """Applies the row's one-line change to the copy. Returns the line number, or None."""
+    path = os.path.join(directory, row["file"])
+    if not os.path.exists(path):
+        return None
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    index = find_line(lines, row, drawn)
+    if index is None:
+        return None
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    return index + 1
+
+
 # =============================================================================
 # One run in a copy of the sources
 # =============================================================================
@@ -90,43 +180,6 @@ def make_copy(source_root, directory):
                             ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
         else:
             shutil.copy2(source, target)
-    # Some unit targets expect the build folder to exist
-    os.makedirs(os.path.join(directory, "build"))
-
-
-def find_line(lines, row):
-    """Index of the row's line: its own number, or else the nearest line of the same text.
-
-    Edits above a line move it without changing it, so the same text elsewhere in
-    the file is the same line. A tie between two such lines counts as gone.
-    """
-    index = int(row["line"]) - 1
-    if index < len(lines) and row["old"] in lines[index]:
-        return index
-    found = [number for number, text in enumerate(lines)
-             if text.strip() == row["old"] or text.strip().startswith(row["old"] + " //")]
-    if not found:
-        return None
-    found.sort(key=lambda number: abs(number - index))
-    if len(found) > 1 and abs(found[0] - index) == abs(found[1] - index):
-        return None
-    return found[0]
-
-
-def apply_row(directory, row):
-    """Applies the row's one-line change to the copy. Returns the line number, or None."""
-    path = os.path.join(directory, row["file"])
-    if not os.path.exists(path):
-        return None
-    with open(path, encoding="utf-8") as handle:
-        lines = handle.read().split("\n")
-    index = find_line(lines, row)
-    if index is None:
-        return None
-    lines[index] = lines[index].replace(row["old"], row["new"], 1)
-    with open(path, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(lines))
-    return index + 1
 
 
 def clean_environment():
@@ -136,13 +189,17 @@ def clean_environment():
     return environment
 
 
-def run_make(directory, target, timeout, log_path):
-    """Runs the test target in the copy. Returns (return code or None on time-out, seconds)."""
+def run_command(command, directory, timeout, log_path):
+    """Runs a command in the copy. Returns (return code or None on time-out, seconds)."""
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
-        process = subprocess.Popen(["make", "-C", directory, target, "BUILD=build"],
-                                   stdout=log, stderr=subprocess.STDOUT,
-                                   env=clean_environment(), start_new_session=True)
+        try:
+            process = subprocess.Popen(command, cwd=directory, stdout=log,
+                                       stderr=subprocess.STDOUT, env=clean_environment(),
+                                       start_new_session=True)
+        except OSError as error:
+            log.write("{}: {}\n".format(command[0], error))
+            return 127, time.monotonic() - start
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -150,6 +207,10 @@ def run_make(directory, target, timeout, log_path):
             process.wait()
             code = None
     return code, time.monotonic() - start
+
+
+def run_test(directory, target, timeout, log_path):
+    return run_command(["make", target, "BUILD=build", CXX_OPT], directory, timeout, log_path)
 
 
 def has_binary(directory, unit):
@@ -173,42 +234,52 @@ def failure_detail(log_path):
     return ""
 
 
-def classify(code, directory, unit):
-    if code is None:
-        return TIME_OUT
-    if code == 0:
-        return SURVIVED
-    return KILLED if has_binary(directory, unit) else BUILD_ERROR
+def proof_detail(log_path):
+    with open(log_path, encoding="utf-8", errors="replace") as handle:
+        lines = [line for line in handle.read().split("\n") if "DONE" in line or "rror" in line]
+    return " ".join(lines[-1].split())[-120:] if lines else "no proof result"
 
 
-# =============================================================================
-# Baseline and mutant jobs
-# =============================================================================
-def run_baseline(source, build_dir, unit):
+def run_baseline(source, build_dir, unit, timeout):
     directory = os.path.join(build_dir, "base-" + unit)
     log_path = os.path.join(build_dir, "logs", "base-{}.log".format(unit))
     make_copy(source, directory)
-    code, seconds = run_make(directory, "test-" + unit, 3600, log_path)
+    code, seconds = run_test(directory, "test-" + unit, timeout, log_path)
     shutil.rmtree(directory, ignore_errors=True)
     return unit, code == 0, seconds
 
 
-def run_row(source, build_dir, row, timeout, keep):
+def run_row(source, build_dir, row, proved, timeout, keep):
     directory = os.path.join(build_dir, row["id"])
     log_path = os.path.join(build_dir, "logs", row["id"] + ".log")
     make_copy(source, directory)
-    line = apply_row(directory, row)
+    line = apply_row(directory, row, drawn_lines(row))
     if line is None:
         shutil.rmtree(directory, ignore_errors=True)
-        return row, LINE_GONE, 0.0, "old text not found at or near line " + row["line"]
-    code, seconds = run_make(directory, row["test"], timeout, log_path)
-    result = classify(code, directory, row["unit"])
-    detail = failure_detail(log_path) if result == KILLED else ""
-    if line != int(row["line"]):
-        detail = "line now {}; {}".format(line, detail).rstrip("; ")
+        return row, LINE_GONE, 0.0, "old text not found where the row's line went"
+    moved = "line now {}".format(line) if line != int(row["line"]) else ""
+
+    # A row with a proof is judged by it alone, against an unmutated copy
+    if proved:
+        shutil.copytree(os.path.join(source, "rtl"), os.path.join(directory, "original", "rtl"))
+        command = ["sby", "-f", "--prefix", os.path.join(directory, "proof"),
+                   os.path.basename(PROOFS), row["id"].lower()]
+        code, seconds = run_command(command, os.path.join(directory, os.path.dirname(PROOFS)),
+                                    timeout, log_path)
+        result = EQUIVALENT if code == 0 else TIME_OUT if code is None else NOT_PROVED
+        detail = "" if code == 0 else proof_detail(log_path)
+    else:
+        code, seconds = run_test(directory, row["test"], timeout, log_path)
+        if code is None:
+            result = TIME_OUT
+        elif code == 0:
+            result = SURVIVED
+        else:
+            result = KILLED if has_binary(directory, row["unit"]) else BUILD_ERROR
+        detail = failure_detail(log_path) if result == KILLED else ""
     if not keep:
         shutil.rmtree(directory, ignore_errors=True)
-    return row, result, seconds, detail
+    return row, result, seconds, "; ".join(text for text in (moved, detail) if text)
 
 
 # =============================================================================
@@ -222,8 +293,8 @@ def main():
     parser.add_argument("--build-dir", default=os.path.join("build", "mutants"),
                         help="work folder, relative to the repository root")
     parser.add_argument("--jobs", type=int, default=JOBS_MAX, help="runs at once, at most 4")
-    parser.add_argument("--timeout", type=int, default=0,
-                        help="wall-clock limit of one run in seconds (default: from baseline)")
+    parser.add_argument("--timeout", type=int, default=TIMEOUT,
+                        help="wall-clock limit of one run in seconds")
     parser.add_argument("--keep", action="store_true", help="keep the mutant copies")
     parser.add_argument("--source", default=ROOT,
                         help="tree whose sources are copied (default: this repository)")
@@ -243,78 +314,62 @@ def main():
     jobs = max(1, min(args.jobs, JOBS_MAX))
     build_dir = os.path.join(ROOT, args.build_dir)
     source = os.path.abspath(args.source)
+    proofs = proof_tasks(source)
     os.makedirs(os.path.join(build_dir, "logs"), exist_ok=True)
 
-    # Unmutated run of every selected unit
-    selected_units = sorted({row["unit"] for row in selected})
+    # Unmutated runs go first in the same pool, and a row counts only if its
+    # unit passes unmutated
+    tested_units = sorted({row["unit"] for row in selected if row["id"] not in proofs})
     baseline = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for unit, passed, seconds in pool.map(lambda unit: run_baseline(source, build_dir, unit),
-                                              selected_units):
-            baseline[unit] = (passed, seconds)
-            print("baseline {:8s} {:6s} {:5.0f} s".format(unit, "pass" if passed else "FAIL",
-                                                          seconds), flush=True)
-
     results = {}
-    runnable = []
-    for row in selected:
-        if baseline[row["unit"]][0]:
-            runnable.append(row)
-        else:
-            results[row["id"]] = (row, NO_BASELINE, 0.0, "unmutated test fails")
-
-    def limit(row):
-        if args.timeout:
-            return args.timeout
-        return max(TIMEOUT_MIN, TIMEOUT_FACTOR * baseline[row["unit"]][1])
-
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_row, source, build_dir, row, limit(row), args.keep)
-                   for row in runnable]
-        for future in concurrent.futures.as_completed(futures):
+        base_futures = [pool.submit(run_baseline, source, build_dir, unit, args.timeout)
+                        for unit in tested_units]
+        row_futures = [pool.submit(run_row, source, build_dir, row, row["id"] in proofs,
+                                   args.timeout, args.keep) for row in selected]
+        for future in concurrent.futures.as_completed(base_futures):
+            unit, passed, seconds = future.result()
+            baseline[unit] = passed
+            print("base {:7s} {:12s} {:11s} {:5.0f} s".format(
+                unit, "-", "pass" if passed else "FAIL", seconds), flush=True)
+        for future in concurrent.futures.as_completed(row_futures):
             row, result, seconds, detail = future.result()
-            results[row["id"]] = (row, result, seconds, detail)
+            if row["id"] not in proofs and not baseline[row["unit"]]:
+                result, detail = NO_BASELINE, "unmutated test fails"
+            results[row["id"]] = (result, seconds, detail)
             print("{:4s} {:7s} {:12s} {:11s} {:5.0f} s  {}".format(
                 row["id"], row["unit"], row["operator"], result, seconds, detail), flush=True)
 
     # Results table and summary
     failing = []
-    removal = []
     with open(os.path.join(build_dir, "results.tsv"), "w", encoding="utf-8") as handle:
         handle.write("\t".join(["id", "unit", "file", "line", "class", "operator", "test",
                                 "result", "seconds", "waiver", "detail"]) + "\n")
         for row in selected:
-            _, result, seconds, detail = results[row["id"]]
+            result, seconds, detail = results[row["id"]]
             handle.write("\t".join([row["id"], row["unit"], row["file"], row["line"],
                                     row["class"], row["operator"], row["test"], result,
                                     "{:.0f}".format(seconds), row.get("waiver", "-"),
                                     detail]) + "\n")
-            if result == SURVIVED and not waived(row):
-                failing.append((row["id"], "survived"))
-            elif result in (BUILD_ERROR, LINE_GONE):
-                failing.append((row["id"], result))
-                removal.append((row["id"], result))
-            elif result in (TIME_OUT, NO_BASELINE):
+            if result not in PASSING and not (result == SURVIVED and waived(row)):
                 failing.append((row["id"], result))
 
     counts = {}
-    for _, result, _, _ in results.values():
+    for result, _, _ in results.values():
         counts[result] = counts.get(result, 0) + 1
     print()
     print("mutants: {} rows, {}".format(
         len(selected), ", ".join("{} {}".format(count, name)
                                  for name, count in sorted(counts.items()))))
     for row in selected:
-        result = results[row["id"]][1]
+        result = results[row["id"]][0]
         if result == SURVIVED and waived(row):
             print("  {} survived, waived: {}".format(row["id"], row["waiver"]))
         elif result == KILLED and waived(row):
             print("  {} killed, its waiver is no longer needed".format(row["id"]))
-    for name, result in removal:
-        print("  {} {}: remove the row from the table".format(name, result))
     for name, result in failing:
-        if (name, result) not in removal:
-            print("  {} {}".format(name, result))
+        advice = ": the row leaves the table" if result in (BUILD_ERROR, LINE_GONE) else ""
+        print("  {} {}{}".format(name, result, advice))
     print("results in " + os.path.relpath(os.path.join(build_dir, "results.tsv"), ROOT))
     return 1 if failing else 0
 

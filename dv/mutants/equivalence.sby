@@ -1,0 +1,78 @@
+# =============================================================================
+# equivalence.sby
+# Equivalence proofs of surviving mutants with their unit
+# =============================================================================
+
+# The mutant and an unmutated copy share their inputs, and every output must
+# match. Every register is compared as well, because the induction needs it,
+# except the mutated one, which its guard compares only while a reader sees it.
+# Registers without reset start at zero in both copies.
+
+[tasks]
+m07 sweep
+m08 sweep
+m09 sweep
+m23 llr
+m32 writer
+
+[options]
+mode prove
+depth 3
+timeout 600
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+sweep: read_slang gold/ryg_pkg.sv gold/common/ryg_fifo.sv gold/sweep/ryg_sweep_desc_check.sv gold/sweep/ryg_sweep_bisect.sv gold/sweep/ryg_sweep_request.sv gold/sweep/ryg_sweep_page_track.sv gold/sweep/ryg_sweep_ctrl.sv ryg_mutant_guard.sv ryg_sweep_entry_guard.sv ryg_sweep_guards.sv --top ryg_sweep_ctrl
+writer: read_slang gold/ryg_pkg.sv gold/common/ryg_fifo.sv gold/writer/ryg_writer_cursor.sv gold/writer/ryg_writer_records.sv ryg_mutant_guard.sv ryg_writer_guards.sv --top ryg_writer_records
+llr: read_slang gold/ryg_pkg.sv gold/llr/ryg_log2_rom.sv gold/llr/ryg_log2_corr_rom.sv gold/llr/ryg_log2.sv gold/llr/ryg_llr_valley.sv ryg_mutant_guard.sv ryg_llr_guards.sv --top ryg_llr_valley
+script prepare.ys
+m07: expose -dff w:* w:u_bisect.reached_q %d
+m08: expose -dff w:* w:entry_q %d
+m08: expose w:u_guard_entry.seen
+m09: expose -dff w:* w:ran_q %d
+m09: expose w:u_guard_ran.seen
+m23: expose -dff w:* w:pad_count_q %d
+m23: expose w:u_guard_pad.seen
+m32: expose -dff w:* w:record_addr_q %d
+m32: expose w:u_guard_addr.seen
+opt_clean
+rename -top gold
+design -stash gold
+
+sweep: read_slang gate/ryg_pkg.sv gate/common/ryg_fifo.sv gate/sweep/ryg_sweep_desc_check.sv gate/sweep/ryg_sweep_bisect.sv gate/sweep/ryg_sweep_request.sv gate/sweep/ryg_sweep_page_track.sv gate/sweep/ryg_sweep_ctrl.sv ryg_mutant_guard.sv ryg_sweep_entry_guard.sv ryg_sweep_guards.sv --top ryg_sweep_ctrl
+writer: read_slang gate/ryg_pkg.sv gate/common/ryg_fifo.sv gate/writer/ryg_writer_cursor.sv gate/writer/ryg_writer_records.sv ryg_mutant_guard.sv ryg_writer_guards.sv --top ryg_writer_records
+llr: read_slang gate/ryg_pkg.sv gate/llr/ryg_log2_rom.sv gate/llr/ryg_log2_corr_rom.sv gate/llr/ryg_log2.sv gate/llr/ryg_llr_valley.sv ryg_mutant_guard.sv ryg_llr_guards.sv --top ryg_llr_valley
+script prepare.ys
+m07: expose -dff w:* w:u_bisect.reached_q %d
+m08: expose -dff w:* w:entry_q %d
+m08: expose w:u_guard_entry.seen
+m09: expose -dff w:* w:ran_q %d
+m09: expose w:u_guard_ran.seen
+m23: expose -dff w:* w:pad_count_q %d
+m23: expose w:u_guard_pad.seen
+m32: expose -dff w:* w:record_addr_q %d
+m32: expose w:u_guard_addr.seen
+opt_clean
+rename -top gate
+
+design -copy-from gold -as gold gold
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+setundef -init -zero
+
+[file prepare.ys]
+proc
+flatten
+memory_map
+setundef -zero
+
+[files]
+ryg_mutant_guard.sv
+ryg_sweep_entry_guard.sv
+ryg_sweep_guards.sv
+ryg_llr_guards.sv
+ryg_writer_guards.sv
+gold ../../original/rtl
+gate ../../rtl
