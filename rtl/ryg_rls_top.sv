@@ -102,6 +102,7 @@ module ryg_rls_top
   logic                                 queue_regs_cmpl_valid;
   cmpl_t                                queue_regs_cmpl;
   logic            [               3:0] queue_regs_desc_count;
+  logic            [               3:0] queue_sweep_desc_count;
   logic            [               4:0] queue_regs_cmpl_count;
   logic                                 queue_regs_halted;
   logic                                 queue_regs_cmpl_posted;
@@ -159,6 +160,7 @@ module ryg_rls_top
   logic            [LevelEntryBits-1:0] sweep_seq_level_select;
   level_entry_t                         seq_sweep_level_entry;
   logic                                 sweep_unit_stop;
+  logic                                 sweep_seq_stop;
 
   // Sequencer and delta engine
   logic                                 dlt_seq_credit;
@@ -322,6 +324,7 @@ module ryg_rls_top
       .queue_regs_cmpl_valid (queue_regs_cmpl_valid),
       .queue_regs_cmpl       (queue_regs_cmpl),
       .queue_regs_desc_count (queue_regs_desc_count),
+      .queue_sweep_desc_count(queue_sweep_desc_count),
       .queue_regs_cmpl_count (queue_regs_cmpl_count),
       .queue_regs_halted     (queue_regs_halted),
       .queue_regs_cmpl_posted(queue_regs_cmpl_posted),
@@ -346,6 +349,7 @@ module ryg_rls_top
       .queue_sweep_job          (queue_sweep_job),
       .sweep_queue_job_ready    (sweep_queue_job_ready),
       .sweep_queue_halt         (sweep_queue_halt),
+      .queue_sweep_desc_count   (queue_sweep_desc_count),
       .sweep_seq_req_valid      (sweep_seq_req_valid),
       .sweep_seq_req            (sweep_seq_req),
       .seq_sweep_req_ready      (seq_sweep_req_ready),
@@ -355,6 +359,7 @@ module ryg_rls_top
       .sweep_seq_level_select   (sweep_seq_level_select),
       .seq_sweep_level_entry    (seq_sweep_level_entry),
       .sweep_unit_stop          (sweep_unit_stop),
+      .sweep_seq_stop           (sweep_seq_stop),
       .dlt_sweep_read_done      (dlt_sweep_read_done),
       .dlt_sweep_conducting     (dlt_sweep_conducting),
       .dlt_sweep_length_error   (dlt_sweep_length_error),
@@ -405,7 +410,7 @@ module ryg_rls_top
       .seq_sweep_restore_timeout     (seq_sweep_restore_timeout),
       .sweep_seq_level_select        (sweep_seq_level_select),
       .seq_sweep_level_entry         (seq_sweep_level_entry),
-      .sweep_unit_stop               (sweep_unit_stop),
+      .sweep_unit_stop               (sweep_seq_stop),
       .phy_cmd_valid                 (phy_cmd_valid),
       .phy_cmd_ready                 (phy_cmd_ready),
       .phy_cmd_entry                 (phy_cmd_entry),

@@ -75,6 +75,7 @@ module tb_sweep;
   logic         [LevelEntryBits-1:0] sweep_seq_level_select;
   level_entry_t                      seq_sweep_level_entry;
   logic                              sweep_unit_stop;
+  logic                              sweep_seq_stop;
   logic                              dlt_sweep_read_done;
   logic         [ CellCountBits-1:0] dlt_sweep_conducting;
   logic                              dlt_sweep_length_error;
@@ -111,6 +112,7 @@ module tb_sweep;
       .queue_sweep_job          (queue_sweep_job),
       .sweep_queue_job_ready    (sweep_queue_job_ready),
       .sweep_queue_halt         (sweep_queue_halt),
+      .queue_sweep_desc_count   (4'(job_offer)),
       .sweep_seq_req_valid      (sweep_seq_req_valid),
       .sweep_seq_req            (sweep_seq_req),
       .seq_sweep_req_ready      (seq_sweep_req_ready),
@@ -120,6 +122,7 @@ module tb_sweep;
       .sweep_seq_level_select   (sweep_seq_level_select),
       .seq_sweep_level_entry    (seq_sweep_level_entry),
       .sweep_unit_stop          (sweep_unit_stop),
+      .sweep_seq_stop           (sweep_seq_stop),
       .dlt_sweep_read_done      (dlt_sweep_read_done),
       .dlt_sweep_conducting     (dlt_sweep_conducting),
       .dlt_sweep_length_error   (dlt_sweep_length_error),
