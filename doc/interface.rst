@@ -878,7 +878,9 @@ Then the running job completes as ABORTED and every dropped job as FLUSHED,
 in queue order. A job whose completion is posted in the cycle of the abort
 write keeps its own status. Every job taken from the queue and not yet
 completed is the running job. An abort with no job active and an empty queue
-does nothing. The read level is left at its last offset, and the pending
+does nothing. Every other abort flushes the PHY once (section 2.3), also when
+only the result writes of the running job are left, and a flush already due
+for an earlier stop serves the abort as well. The read level is left at its last offset, and the pending
 restore (section 8.5) puts it back before the next job.
 
 11.2 PHY and reference read errors
