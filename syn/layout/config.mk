@@ -55,6 +55,8 @@ DIE_delta_state   = 0 0 2200 2200
 CORE_delta_state  = 20 20 2180 2180
 DIE_delta_window  = 0 0 2200 2200
 CORE_delta_window = 20 20 2180 2180
+DIE_delta         = 0 0 3200 3200
+CORE_delta        = 20 20 3180 3180
 
 ifneq ($(DIE_$(PNR_UNIT)),)
 export DIE_AREA  = $(DIE_$(PNR_UNIT))
