@@ -12,7 +12,7 @@ PNR_CORES  ?= 4
 
 PNR_UNITS := regs queue seq sweep hist fetch llr writer \
              delta_intake delta_context delta_state delta_class \
-             delta_cell delta_count delta_window delta_output
+             delta_cell delta_count delta_window delta_output delta
 
 PNR_TOP_regs   := ryg_apb_regs
 PNR_TOP_queue  := ryg_job_queue
@@ -23,8 +23,8 @@ PNR_TOP_fetch  := ryg_ref_fetch
 PNR_TOP_llr    := ryg_llr_valley
 PNR_TOP_writer := ryg_result_writer
 
-# The delta engine is over 40,000 cells whole and has no size parameter, so
-# it is laid out by its own units.
+# The delta engine has no size parameter. It is laid out by its own units,
+# for the timing of each, and once whole, for the glue between them.
 PNR_TOP_delta_intake  := ryg_delta_intake
 PNR_TOP_delta_context := ryg_delta_context
 PNR_TOP_delta_state   := ryg_delta_state_fetch
@@ -33,6 +33,7 @@ PNR_TOP_delta_cell    := ryg_delta_cell
 PNR_TOP_delta_count   := ryg_delta_count
 PNR_TOP_delta_window  := ryg_delta_window
 PNR_TOP_delta_output  := ryg_delta_output
+PNR_TOP_delta         := ryg_delta_engine
 
 pnr_results = $(abspath $(PNR_DIR)/$(1))/results/ihp-sg13g2/$(PNR_TOP_$(1))/base
 pnr_units   = $(foreach unit,$(1),$(unit)=$(PNR_TOP_$(unit)))
