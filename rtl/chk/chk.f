@@ -8,3 +8,4 @@ rtl/chk/ryg_hist_ram_chk.sv
 rtl/chk/ryg_ref_fetch_chk.sv
 rtl/chk/ryg_llr_valley_chk.sv
 rtl/chk/ryg_result_writer_chk.sv
+rtl/chk/ryg_rls_top_chk.sv
