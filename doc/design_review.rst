@@ -79,7 +79,7 @@ The findings and their coverage are listed below.
        per cycle for the LLR pass.
      - low
      - Each set is one 256 x 64 bank with A and B in one word.
-     - ``test-llr``, which measures 1,034 cycles for the LLR pass of a 256-level job.
+     - ``test-llr``, which measures 1,042 cycles for the LLR pass of a 256-level job.
    * - 7
      - One level per page with the window on. A single window RAM must finish
        its 2,560-beat dump before the next page's DOUT, so DOUT is held by at
@@ -101,7 +101,7 @@ The findings and their coverage are listed below.
      - A completion slot is reserved per accepted descriptor, completions are
        posted in queue order, and the fetch drains issued bursts under AXI
        busy.
-     - Top-level ``abort_full`` and ``completion_slots``, ``test-regs`` abort cases, ``test-fetch`` stop in mid-fetch.
+     - Top-level ``abort_full`` and ``completion_slots``, ``random_stream_abort`` (aborts at random points with the completion FIFO full), ``test-regs`` abort cases, ``test-fetch`` stop in mid-fetch, and the job queue proof of ``make formal``.
    * - 10
      - A job aborted at -5, or ended by a PHY or AXI read error, leaves the
        die at -5, and a later job on that level reads shifted data with
@@ -116,7 +116,7 @@ The findings and their coverage are listed below.
      - high
      - ``rst_n`` also resets the AXI port and the interconnect is reset with
        it. The PHY is not, and the block flushes it while in reset.
-     - Top-level ``reset_in_dout``, ``reset_in_axi`` and ``reset_apb_wait``.
+     - Top-level ``reset_in_dout``, ``reset_in_axi``, ``reset_apb_wait`` and ``random_stream_reset`` (resets at random points, each followed by an access in the first cycle after it).
    * - 12
      - Descending +10, 0, -10. At the last read, cells that stop conducting
        and cells still conducting need two bins, but one count per class was
