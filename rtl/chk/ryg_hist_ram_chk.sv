@@ -278,6 +278,26 @@ module ryg_hist_ram_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     hist_sweep_saturated |-> hist_sweep_set_owned && saturated_q[hist_sweep_set_index]);
 
+  // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+  // A stop ends the clear and cancels a waiting acquire, so the unit is idle
+  // from the next cycle until the next job acquires a set
+  logic stop_idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_idle_q <= 1'b0;
+    end else if (sweep_unit_stop) begin
+      stop_idle_q <= 1'b1;
+    end else if (sweep_hist_acquire) begin
+      stop_idle_q <= 1'b0;
+    end
+  end
+
+  a_stop_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_idle_q |-> !hist_regs_busy);
+
 endmodule
 
 bind ryg_hist_ram ryg_hist_ram_chk u_chk (.*);

@@ -21,6 +21,8 @@ module ryg_llr_valley_chk
 );
 
   localparam int unsigned OutstandingMax = 4;
+  localparam int unsigned StopLimit = 32;
+  localparam int unsigned AgeBits = 6;
 
   // Bin reads
   a_read_stable :
@@ -53,6 +55,32 @@ module ryg_llr_valley_chk
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) llr_sweep_done |=> !llr_sweep_done);
+
+  // Abort
+  logic               stopped_q;
+  logic [AgeBits-1:0] stop_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q  <= 1'b0;
+      stop_age_q <= '0;
+    end else if (sweep_llr_start || !llr_regs_busy) begin
+      stopped_q  <= 1'b0;
+      stop_age_q <= '0;
+    end else if (sweep_unit_stop && !stopped_q) begin
+      stopped_q  <= 1'b1;
+      stop_age_q <= AgeBits'(1);
+    end else if (stopped_q && (stop_age_q != '1)) begin
+      stop_age_q <= stop_age_q + 1'b1;
+    end
+  end
+
+  // A stopped pass issues no further bin read and is idle within the abort budget
+  a_stop_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped_q |-> !llr_hist_read_valid);
+
+  a_stop_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_age_q < AgeBits'(StopLimit));
 
 endmodule
 

@@ -62,10 +62,12 @@ module ryg_result_writer_chk
     input logic wr_regs_busy,
 
     // Internal state
-    input logic wr_stop,
-    input logic hist_buffer_ready,
-    input logic window_capture,
-    input logic window_slot_free
+    input logic       wr_stop,
+    input logic       hist_buffer_ready,
+    input logic       window_capture,
+    input logic       window_slot_free,
+    input logic [5:0] buffer_beats,
+    input logic [7:0] buffer_credit
 );
 
   // ---------------------------------------------------------------------------
@@ -216,6 +218,12 @@ module ryg_result_writer_chk
   a_wlast_place :
   assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> (axi_wlast == w_last_expected));
 
+  // An AW burst is offered only with all its beats in the buffer, behind the
+  // beats still owed to accepted bursts
+  a_aw_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_awvalid |-> 9'(buffer_beats) >= 9'(buffer_credit) + 9'(axi_awlen) + 9'd1);
+
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> (outstanding_q != '0));
 
@@ -232,16 +240,36 @@ module ryg_result_writer_chk
   // ---------------------------------------------------------------------------
   // Job ends and completions
   // ---------------------------------------------------------------------------
-  logic job_held_q;
-  logic stopped_q;
-  logic released_q;
+  logic                 job_held_q;
+  logic [JobIdBits-1:0] job_held_id_q;
+  logic                 stopped_q;
+  logic                 released_q;
+  logic                 quiet_q;
+  logic                 input_taken;
+
+  assign input_taken = (dlt_wr_record_valid && wr_dlt_record_ready)
+                     || (sweep_wr_page_valid && wr_sweep_page_ready)
+                     || (dlt_wr_window_valid && wr_dlt_window_ready)
+                     || (sweep_wr_job_valid && wr_sweep_job_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_held_q <= 1'b0;
-      stopped_q  <= 1'b0;
-      released_q <= 1'b0;
+      job_held_q    <= 1'b0;
+      job_held_id_q <= '0;
+      stopped_q     <= 1'b0;
+      released_q    <= 1'b0;
+      quiet_q       <= 1'b1;
     end else begin
+      if (sweep_wr_job_valid && wr_sweep_job_ready) begin
+        job_held_id_q <= sweep_wr_job.job_id;
+      end
+
+      if (input_taken) begin
+        quiet_q <= 1'b0;
+      end else if (wr_queue_cmpl_valid) begin
+        quiet_q <= 1'b1;
+      end
+
       if (wr_queue_cmpl_valid) begin
         job_held_q <= 1'b0;
       end else if (sweep_wr_job_valid && wr_sweep_job_ready) begin
@@ -268,6 +296,15 @@ module ryg_result_writer_chk
   a_cmpl_needs_job :
   assert property (@(posedge clk) disable iff (!rst_n)
     wr_queue_cmpl_valid |-> job_held_q && queue_wr_job_active);
+
+  a_cmpl_job_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_queue_cmpl_valid |-> wr_queue_cmpl.job_id == job_held_id_q);
+
+  // After a completion no burst starts until the writer takes a new input, so
+  // every burst of a job is issued and answered before its completion
+  a_quiet_after_cmpl :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_q |-> !axi_awvalid);
 
   a_cmpl_pulse :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -379,5 +416,7 @@ bind ryg_result_writer ryg_result_writer_chk u_chk (
     .*,
     .hist_buffer_ready(u_job.hist_fifo_ready),
     .window_capture   (u_window.fetch_valid_s2_q),
-    .window_slot_free (!u_window.slot_full_q[u_window.slot_write_q])
+    .window_slot_free (!u_window.slot_full_q[u_window.slot_write_q]),
+    .buffer_beats     (u_axi.beat_count),
+    .buffer_credit    (u_axi.w_credit_q)
 );

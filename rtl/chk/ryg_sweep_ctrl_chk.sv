@@ -18,6 +18,7 @@ module ryg_sweep_ctrl_chk
     input logic         [LevelEntryBits-1:0] sweep_seq_level_select,
     input logic                              sweep_unit_stop,
     input logic                              dlt_sweep_idle,
+    input logic                              dlt_sweep_read_done,
     input logic                              sweep_hist_acquire,
     input logic                              hist_sweep_set_owned,
     input logic                              sweep_hist_drain,
@@ -46,6 +47,14 @@ module ryg_sweep_ctrl_chk
 
   localparam int unsigned AbortLimit = 32;
   localparam int unsigned AgeBits = 6;
+
+  // Abort bounds proved for the controller with its neighbours quiet from
+  // a given number of cycles after the abort
+  localparam int unsigned QuietEarly = 8;
+  localparam int unsigned IdleEarly = 16;
+  localparam int unsigned QuietLate = 23;
+  localparam int unsigned IdleLate = 31;
+  localparam int unsigned WriterQuiet = 2;
 
   // ---------------------------------------------------------------------------
   // Per-job history
@@ -114,6 +123,34 @@ module ryg_sweep_ctrl_chk
       abort_age_q   <= AgeBits'(1);
     end else if (abort_armed_q) begin
       abort_age_q <= abort_age_q + 1'b1;
+    end
+  end
+
+  // First cycles from which the delta engine with the histogram update path,
+  // and the writer, have stayed quiet since the abort
+  logic               delta_quiet;
+  logic               writer_quiet;
+  logic [AgeBits-1:0] delta_quiet_from_q;
+  logic [AgeBits-1:0] writer_quiet_from_q;
+
+  assign delta_quiet = dlt_sweep_idle && hist_sweep_update_idle && !dlt_sweep_read_done;
+  assign writer_quiet = (wr_sweep_page_ready || !sweep_wr_page_valid)
+                      && (wr_sweep_job_ready || !sweep_wr_job_valid);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_quiet_from_q  <= '0;
+      writer_quiet_from_q <= '0;
+    end else if (!abort_armed_q) begin
+      delta_quiet_from_q  <= AgeBits'(1);
+      writer_quiet_from_q <= AgeBits'(1);
+    end else if (abort_age_q != '1) begin
+      if (!delta_quiet) begin
+        delta_quiet_from_q <= abort_age_q + 1'b1;
+      end
+      if (!writer_quiet) begin
+        writer_quiet_from_q <= abort_age_q + 1'b1;
+      end
     end
   end
 
@@ -254,6 +291,18 @@ module ryg_sweep_ctrl_chk
 
   a_abort_bound :
   assert property (@(posedge clk) disable iff (!rst_n) abort_age_q < AgeBits'(AbortLimit));
+
+  a_abort_quiet_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_armed_q && (abort_age_q >= AgeBits'(IdleEarly))
+      && (delta_quiet_from_q <= AgeBits'(QuietEarly))
+      && (writer_quiet_from_q <= AgeBits'(WriterQuiet)) |-> !sweep_regs_busy);
+
+  a_abort_quiet_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_armed_q && (abort_age_q >= AgeBits'(IdleLate))
+      && (delta_quiet_from_q <= AgeBits'(QuietLate))
+      && (writer_quiet_from_q <= AgeBits'(WriterQuiet)) |-> !sweep_regs_busy);
 
 endmodule
 
