@@ -36,6 +36,28 @@ uint32_t conducting_count(const std::vector<uint64_t>& beats, bool polarity) {
   return count;
 }
 
+// An abort does not undo an LLR pass that had finished. Such a pass ran after
+// the last read, so the valley is the model's over every page of the job.
+void keep_finished_llr(const ryg::Descriptor& desc, ryg::Expected& expected) {
+  if (!desc.llr || !expected.set_used || !expected.mismatch.empty() ||
+      expected.pages_done != desc.pages)
+    return;
+  expected.llr = ryg::llr_unit(expected.hist, ryg::Model::level_offsets(desc), desc.valley_width,
+                               desc.soft_step);
+  expected.completion.valley = expected.llr.valley;
+  expected.completion.valley_valid = expected.llr.valid;
+  expected.completion.pack(expected.comp_lo, expected.comp_hi);
+}
+
+// An abort before the rejection is posted turns it into ABORTED
+ryg::Expected aborted_invalid_job(const ryg::Model& model, const ryg::Descriptor& desc) {
+  ryg::Expected expected = model.invalid_job(desc);
+  expected.status = ryg::STATUS_ABORTED;
+  expected.completion.status = ryg::STATUS_ABORTED;
+  expected.completion.pack(expected.comp_lo, expected.comp_hi);
+  return expected;
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -261,7 +283,8 @@ JobReport Scoreboard::finish(const JobOptions& options) {
   if (options.ending == Ending::kFlushed) {
     report.expected = model_.flush_job(desc);
   } else if (!ticket.valid) {
-    report.expected = model_.invalid_job(desc);
+    report.expected = options.ending == Ending::kAborted ? aborted_invalid_job(model_, desc)
+                                                         : model_.invalid_job(desc);
   } else {
     if (options.started) gather(ticket, report, options.ending != Ending::kNormal);
     if (options.ending == Ending::kFailed) {
@@ -277,6 +300,7 @@ JobReport Scoreboard::finish(const JobOptions& options) {
                                         burst.entry < report.end_entry;
                                });
       report.expected = model_.abort_job(desc, ticket.level, report.pages, acquired);
+      if (RYG_COMP_VALLEY_VALID(report.comp_hi)) keep_finished_llr(desc, report.expected);
     } else if (options.failed_status != 0) {
       report.expected = model_.run_job_failed(desc, ticket.level, report.pages,
                                               options.failed_status);

@@ -796,7 +796,9 @@ void Stream::abort_now() {
       aborted_seen = true;
       options.ending = Ending::kAborted;
       options.readback = false;
-      options.llr_registers = false;
+      // Every job behind it is flushed, so a finished LLR pass of this job
+      // is still the latest one
+      options.llr_registers = true;
       options.set_acquired = RYG_COMP_SET_USED(lo) ? 1 : 0;
       options.started = false;
       for (size_t k = sb_.entry_cursor(); k < bench_.phy.entries.size(); ++k)
@@ -862,12 +864,21 @@ void Stream::check_aborted_record(const JobReport& report) {
   sb_.allow_writes(base, base + 8ull * RYG_MEM_JOB_RECORD_BEATS - 1);
   if (bench_.mem.write_cycle(base) == 0) return;
 
-  const uint64_t mask0 = 0xFFFFull | (0xFull << 16) | (0x7ull << 20) | (1ull << 25) |
+  // The record is formed after the LLR pass, so that pass had finished
+  const ryg::LlrResult& llr = expected.llr;
+  if (desc.llr)
+    sb_.check_equal(format("job %04x aborted with its job record written, valley_valid",
+                           desc.job_id),
+                    RYG_COMP_VALLEY_VALID(report.comp_hi), 1);
+
+  const uint64_t mask0 = 0xFFFFull | (0xFull << 16) | (0x1Full << 20) | (1ull << 25) |
                          (0xFFFFull << 32);
   const uint64_t want0 = (desc.job_id & 0xFFFFu) | (static_cast<uint64_t>(RYG_STATUS_OK) << 16) |
                          (static_cast<uint64_t>(expected.set_index & 1) << 20) |
                          (static_cast<uint64_t>(expected.set_used) << 21) |
                          (static_cast<uint64_t>(expected.held) << 22) |
+                         (static_cast<uint64_t>(expected.saturated) << 23) |
+                         (static_cast<uint64_t>(llr.valid) << 24) |
                          (static_cast<uint64_t>(expected.bisect_found) << 25) |
                          (static_cast<uint64_t>(expected.pages_done & 0xFFFFu) << 32);
   const uint64_t want1 = expected.reads_done |
@@ -878,6 +889,38 @@ void Stream::check_aborted_record(const JobReport& report) {
                   bench_.mem.read(base) & mask0, want0);
   sb_.check_equal(format("job %04x aborted, job record beat 1", desc.job_id),
                   bench_.mem.read(base + 8) & 0xFFFFFFFFFFull, want1);
+
+  // LLR beats, zero when the pass did not run. The record may span two
+  // bursts, and the second is issued only if the abort came later.
+  uint64_t want[RYG_MEM_JOB_RECORD_BEATS] = {};
+  if (llr.valid) {
+    want[2] = static_cast<uint8_t>(llr.valley);
+    for (int k = 0; k < ryg::kSoftLevels; ++k)
+      want[2] |= static_cast<uint64_t>(static_cast<uint8_t>(llr.soft[k])) << (8 * k + 8);
+    want[5] = llr.zero_a | (static_cast<uint64_t>(llr.zero_b) << 8);
+    for (int region = 0; region < ryg::kRegions; ++region) {
+      want[6 + region] = llr.sum_a[region] & ((1ull << 40) - 1);
+      want[14 + region] = llr.sum_b[region] & ((1ull << 40) - 1);
+    }
+  }
+  for (unsigned beat = 2; beat < RYG_MEM_JOB_RECORD_BEATS; ++beat) {
+    const uint64_t address = base + 8ull * beat;
+    if (bench_.mem.write_cycle(address) == 0) continue;
+    const uint64_t seen = bench_.mem.read(address);
+    if (beat != 3 && beat != 4) {
+      sb_.check_equal(format("job %04x aborted, job record beat %u", desc.job_id, beat), seen,
+                      want[beat]);
+      continue;
+    }
+    for (int field = 0; field < 4; ++field) {
+      const int region = 4 * static_cast<int>(beat - 3) + field;
+      const int16_t value = static_cast<int16_t>(seen >> (16 * field));
+      const bool right = llr.valid ? llr.close(region, value) : value == 0;
+      if (!right)
+        sb_.fail(format("job %04x aborted, job record LLR %d is %d/256, expected %d/256",
+                        desc.job_id, region, value, llr.valid ? llr.value[region] : 0));
+    }
+  }
 }
 
 // ----------------------------------------------------------------------------
