@@ -4,7 +4,8 @@
 # =============================================================================
 
 GATESYN      ?= gatesyn
-SIM_VERILATE ?= poppy verilate
+POPPY        ?= poppy
+SIM_VERILATE ?= $(POPPY) verilate
 
 .PHONY: elab test-top-sim synth
 
@@ -17,8 +18,40 @@ elab:
 # -----------------------------------------------------------------------------
 # Top-level tests built by the team simulator's Verilator front end
 # -----------------------------------------------------------------------------
+# The full list runs outside continuous integration. The CI list holds runs of
+# every test group of the full list, under the same comment headings, and the
+# target stops where a group is missing or a run is not in the full list.
+SIM_TOP_BUILD := $(BUILD)/top-sim
+SIM_TOP_CI    := dv/tests/top_tests_sim.txt
+SIM_TOP_JOBS  ?= 2
+
+# Headings of a list: the last comment line above each block of runs
+SIM_HEADINGS := awk '/^[[:space:]]*\#/ { last = $$0; next } \
+                     /^[[:space:]]*$$/ { last = ""; next } \
+                     last != "" { print last; last = "" }'
+# Runs of a list as name and seed
+SIM_RUNS := awk '!/^[[:space:]]*(\#|$$)/ { print $$1, $$2 }'
+
+.PHONY: test-top-sim-ci test-top-sim-groups
+
 test-top-sim:
-	$(MAKE) test-top VERILATE="$(SIM_VERILATE)" TOP_BUILD=$(BUILD)/top-sim
+	$(MAKE) test-top VERILATE="$(SIM_VERILATE)" TOP_BUILD=$(SIM_TOP_BUILD) TOP_JOBS=$(SIM_TOP_JOBS)
+
+test-top-sim-ci: test-top-sim-groups
+	$(MAKE) test-top VERILATE="$(SIM_VERILATE)" TOP_BUILD=$(SIM_TOP_BUILD) \
+	  TOP_TESTS=$(SIM_TOP_CI) TOP_JOBS=$(SIM_TOP_JOBS)
+
+test-top-sim-groups:
+	@test -r $(SIM_TOP_CI) || { echo "test-top-sim-ci: $(SIM_TOP_CI) is missing" >&2; exit 1; }
+	@mkdir -p $(SIM_TOP_BUILD)
+	@$(SIM_HEADINGS) $(TOP_TESTS) | sort -u > $(SIM_TOP_BUILD)/groups_full.txt
+	@$(SIM_HEADINGS) $(SIM_TOP_CI) | sort -u > $(SIM_TOP_BUILD)/groups_ci.txt
+	@$(SIM_RUNS) $(TOP_TESTS) | sort -u > $(SIM_TOP_BUILD)/runs_full.txt
+	@$(SIM_RUNS) $(SIM_TOP_CI) | sort -u > $(SIM_TOP_BUILD)/runs_ci.txt
+	@! comm -23 $(SIM_TOP_BUILD)/groups_full.txt $(SIM_TOP_BUILD)/groups_ci.txt | grep . \
+	  || { echo "test-top-sim-ci: the groups above have no run in $(SIM_TOP_CI)" >&2; exit 1; }
+	@! comm -23 $(SIM_TOP_BUILD)/runs_ci.txt $(SIM_TOP_BUILD)/runs_full.txt | grep . \
+	  || { echo "test-top-sim-ci: the runs above are not in $(TOP_TESTS)" >&2; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Full-size synthesis with the SRAM macros, timed at the slow corner
@@ -60,4 +93,7 @@ synth:
 # -----------------------------------------------------------------------------
 # Layout, gate-level and equivalence fragments
 # -----------------------------------------------------------------------------
-include $(filter-out tools/tools.mk,$(sort $(wildcard tools/*.mk)))
+# The layout fragment comes first, because the equivalence targets are made
+# from its list of units
+include $(wildcard tools/pnr.mk)
+include $(filter-out tools/tools.mk tools/pnr.mk,$(sort $(wildcard tools/*.mk)))
