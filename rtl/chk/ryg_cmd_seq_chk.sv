@@ -39,7 +39,8 @@ module ryg_cmd_seq_chk
     input logic      out_change,
     input logic      out_restore_last,
     input logic      setup_restore_empty,
-    input logic      pending_valid
+    input logic      pending_valid,
+    input logic      regs_seq_restore_discard
 );
 
   localparam logic [2:0] KindReserved = 3'd7;
@@ -184,6 +185,8 @@ module ryg_cmd_seq_chk
       out_fire && out_restore_last
   ) || $past(
       req_accept && setup_restore_empty
+  ) || $past(
+      regs_seq_restore_discard
   ));
 
   // ---------------------------------------------------------------------------
@@ -234,5 +237,6 @@ bind ryg_cmd_seq ryg_cmd_seq_chk u_chk (
     .out_change                    (out_flags_q.change),
     .out_restore_last              (out_flags_q.restore_last),
     .setup_restore_empty           (setup_restore_empty),
-    .pending_valid                 (pending_q.valid)
+    .pending_valid                 (pending_q.valid),
+    .regs_seq_restore_discard      (regs_seq_restore_discard)
 );
