@@ -6,7 +6,7 @@
 module ryg_apb_regs_formal_tb
   import ryg_pkg::*;
 #(
-    parameter int unsigned Cycles = 200000,
+    parameter int unsigned Cycles = 300000,
     parameter int unsigned Seed   = 1
 );
 
