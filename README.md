@@ -79,11 +79,12 @@ make test-reset-x     # the synthesized netlist from unknown state through reset
 ```
 
 `.ci/run` installs the packages it needs and runs the targets of the first
-group, from `lint` to `mutants`. The top-level list of `dv/tests/top_tests.txt`
+group, from `lint` to `mutants`, in about 8 minutes on an eight-core machine. The top-level list of `dv/tests/top_tests.txt`
 runs under Verilator in `make test` and again, instrumented, in
 `make coverage`. Under the team simulator, continuous integration runs the
 subset `dv/tests/top_tests_sim.txt`, which holds runs of every test group,
-and `make test-top-sim` runs the whole list outside it. The targets of the
+and `make test-top-sim` runs the whole list outside it (73 of 73 runs pass,
+in about 19 minutes on two jobs). The targets of the
 second group need the PDK and run outside continuous integration. The
 commands of the team's synthesis, layout, simulation and equivalence tools
 are in `tools/`, whose README gives their versions and which tool runs each
@@ -116,15 +117,15 @@ figures are the worst over the 73 runs of `dv/tests/top_tests.txt`.
 | Setup slack at 64 MHz, worst unit, fast corner (1.32 V, -40 C) | 0 or more | +4.340 ns | `make pnr` |
 | Hold slack, worst unit, fast corner | 0 or more | +0.165 ns | `make pnr` |
 | Unrouted nets and router DRC violations, every unit | 0 | 0 and 0 | `make pnr` |
-| Cells of the full-size block, SRAM macros, macro area | | 138,614, 50, 7.05 mm² | `make synth` |
-| Setup slack of the full-size block by the layout estimate | | +0.26 ns | `make synth` |
-| Line and branch coverage of the RTL | 90% | 99.1% and 99.7% | `make coverage` |
+| Cells of the full-size block, SRAM macros, macro area | | 138,631, 50, 7.05 mm² | `make synth` |
+| Setup slack of the full-size block by the layout estimate, slow corner | | +1.65 ns | `make synth` |
+| Line and branch coverage of the RTL | 90% | 99.2% and 99.7% | `make coverage` |
 | Cover points of the test plan hit | all | 109 of 109 | `make coverage` |
 | Mutant rows killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30 (23 killed, 5 equivalent, 2 waived) | `make mutants` |
 
 ## Layout
 
-The full-size block is 138,614 cells, so `make pnr` lays it out unit by unit,
+The full-size block is 138,631 cells, so `make pnr` lays it out unit by unit,
 with the stock OpenROAD-flow-scripts on IHP SG13G2, from one configuration
 (`syn/layout/config.mk`) and one set of constraints (`syn/layout/ryg_rls.sdc`)
 at 64 MHz, with separate minimum and maximum delays on every port. The units
@@ -147,9 +148,9 @@ Each line gives an open issue and its reason.
   macros and 4.4 mm² in the original budget, because the page state holds three
   bits and the class map two bits per cell.
 - With ideal clocks and unbuffered fan-out, synthesis of the full-size block
-  still shows two paths short of 64 MHz (register decode to the counter clear
-  by 0.49 ns, the sweep controller's reference address by 0.24 ns). Both units
-  meet timing in layout.
+  still shows one path short of 64 MHz, the sweep controller's reference
+  address plus its stride, by 0.53 ns. The sweep controller meets timing in
+  layout with 4.49 ns to spare.
 - Back-to-back reads of odd-length pages, and pages under 16 beats, delay the
   next DOUT by a few cycles. The PHY is never stalled.
 - The block does not check the template programming rules of the
