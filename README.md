@@ -79,16 +79,16 @@ make test-reset-x     # the synthesized netlist from unknown state through reset
 ```
 
 `.ci/run` installs the packages it needs and runs the targets of the first
-group, from `lint` to `mutants`, in about 8 minutes on an eight-core machine. The top-level list of `dv/tests/top_tests.txt`
-runs under Verilator in `make test` and again, instrumented, in
-`make coverage`. Under the team simulator, continuous integration runs the
-subset `dv/tests/top_tests_sim.txt`, which holds runs of every test group,
-and `make test-top-sim` runs the whole list outside it (73 of 73 runs pass,
-in about 19 minutes on two jobs). The targets of the
-second group need the PDK and run outside continuous integration. The
-commands of the team's synthesis, layout, simulation and equivalence tools
-are in `tools/`, whose README gives their versions and which tool runs each
-step.
+group, from `lint` to `mutants`, in about 8 minutes on an eight-core machine.
+The top-level list of `dv/tests/top_tests.txt` runs under Verilator in
+`make test` and again, instrumented, in `make coverage`. Under the team
+simulator, continuous integration runs the subset `dv/tests/top_tests_sim.txt`,
+which holds runs of every test group, and `make test-top-sim` runs the whole
+list outside it (73 of 73 runs pass, in about 19 minutes on two jobs). The
+targets of the second group need the PDK and run outside continuous
+integration. The commands of the team's synthesis, layout, simulation and
+equivalence tools are in `tools/`, whose README gives their versions and which
+tool runs each step.
 
 The top-level tests drive the block from a C++ harness with a die model
 (seeded Gaussian mixtures per state, read noise and retention shift), a PHY
