@@ -102,7 +102,7 @@ module ryg_rls_top
   logic                                 queue_regs_cmpl_valid;
   cmpl_t                                queue_regs_cmpl;
   logic            [               3:0] queue_regs_desc_count;
-  logic            [               3:0] queue_sweep_desc_count;
+  logic                                 queue_sweep_job_live;
   logic            [               4:0] queue_regs_cmpl_count;
   logic                                 queue_regs_halted;
   logic                                 queue_regs_cmpl_posted;
@@ -324,7 +324,7 @@ module ryg_rls_top
       .queue_regs_cmpl_valid (queue_regs_cmpl_valid),
       .queue_regs_cmpl       (queue_regs_cmpl),
       .queue_regs_desc_count (queue_regs_desc_count),
-      .queue_sweep_desc_count(queue_sweep_desc_count),
+      .queue_sweep_job_live  (queue_sweep_job_live),
       .queue_regs_cmpl_count (queue_regs_cmpl_count),
       .queue_regs_halted     (queue_regs_halted),
       .queue_regs_cmpl_posted(queue_regs_cmpl_posted),
@@ -349,7 +349,7 @@ module ryg_rls_top
       .queue_sweep_job          (queue_sweep_job),
       .sweep_queue_job_ready    (sweep_queue_job_ready),
       .sweep_queue_halt         (sweep_queue_halt),
-      .queue_sweep_desc_count   (queue_sweep_desc_count),
+      .queue_sweep_job_live     (queue_sweep_job_live),
       .sweep_seq_req_valid      (sweep_seq_req_valid),
       .sweep_seq_req            (sweep_seq_req),
       .seq_sweep_req_ready      (seq_sweep_req_ready),

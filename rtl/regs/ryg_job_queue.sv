@@ -19,7 +19,7 @@ module ryg_job_queue
     output logic        queue_regs_cmpl_valid,
     output cmpl_t       queue_regs_cmpl,
     output logic  [3:0] queue_regs_desc_count,
-    output logic  [3:0] queue_sweep_desc_count,
+    output logic        queue_sweep_job_live,
     output logic  [4:0] queue_regs_cmpl_count,
     output logic        queue_regs_halted,
     output logic        queue_regs_cmpl_posted,
@@ -197,7 +197,9 @@ module ryg_job_queue
   assign queue_sweep_job_valid  = offer_q && !regs_engine_abort;
   assign queue_regs_full        = full_q;
   assign queue_regs_desc_count  = desc_count;
-  assign queue_sweep_desc_count = desc_count;
+
+  // A job is live for an abort from its push until its own completion is posted
+  assign queue_sweep_job_live   = (job_active_q && !wr_queue_cmpl_valid) || (desc_count != '0);
   assign queue_regs_cmpl_count  = cmpl_count;
   assign queue_regs_halted      = halted_q;
   assign queue_regs_cmpl_posted = posted_q;

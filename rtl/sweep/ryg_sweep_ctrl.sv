@@ -5,20 +5,18 @@
 
 module ryg_sweep_ctrl
   import ryg_pkg::*;
-#(
-    localparam int unsigned DescCountBits = $clog2(DescFifoDepth + 1)
-) (
+(
     input logic clk,
     input logic rst_n,
 
     input logic regs_engine_abort,
 
     // Job queue
-    input  logic                      queue_sweep_job_valid,
-    input  desc_t                     queue_sweep_job,
-    output logic                      sweep_queue_job_ready,
-    output logic                      sweep_queue_halt,
-    input  logic  [DescCountBits-1:0] queue_sweep_desc_count,
+    input  logic  queue_sweep_job_valid,
+    input  desc_t queue_sweep_job,
+    output logic  sweep_queue_job_ready,
+    output logic  sweep_queue_halt,
+    input  logic  queue_sweep_job_live,
 
     // Sequencer
     output logic                              sweep_seq_req_valid,
@@ -702,30 +700,18 @@ module ryg_sweep_ctrl
   // ---------------------------------------------------------------------------
   // Flush after an abort
   // ---------------------------------------------------------------------------
-  // The writer holds a job from the hand-off of its job end until it is ready
-  // again, in the cycle its completion is posted, so an abort in between still
-  // finds the job running. A stop already on its way to the sequencer gives
-  // the abort's flush.
-  logic writer_job_q;
-  logic job_running;
+  // A stop already on its way to the sequencer gives the abort's flush
   logic abort_flush;
   logic abort_flush_q;
 
-  assign job_running = (state_q != StIdle) || (writer_job_q && !wr_sweep_job_ready);
-  assign abort_flush = regs_engine_abort && (job_running || (queue_sweep_desc_count != '0)) &&
-                       !stop_now && !stop_q && !abort_flush_q;
+  assign abort_flush = regs_engine_abort && queue_sweep_job_live && !stop_now && !stop_q &&
+                       !abort_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      writer_job_q  <= 1'b0;
       abort_flush_q <= 1'b0;
     end else begin
       abort_flush_q <= abort_flush;
-      if (job_valid_q && wr_sweep_job_ready) begin
-        writer_job_q <= 1'b1;
-      end else if (wr_sweep_job_ready) begin
-        writer_job_q <= 1'b0;
-      end
     end
   end
 

@@ -141,7 +141,7 @@ module ryg_abort_progress_formal
       .queue_sweep_job          (job_desc),
       .sweep_queue_job_ready    (sweep_queue_job_ready),
       .sweep_queue_halt         (sweep_queue_halt),
-      .queue_sweep_desc_count   (desc_count),
+      .queue_sweep_job_live     (desc_count != '0),
       .sweep_seq_req_valid      (sweep_seq_req_valid),
       .sweep_seq_req            (sweep_seq_req),
       .seq_sweep_req_ready      (seq_ready),

@@ -201,7 +201,7 @@ module ryg_apb_regs_formal
       .queue_regs_cmpl_valid (queue_regs_cmpl_valid),
       .queue_regs_cmpl       (queue_regs_cmpl),
       .queue_regs_desc_count (queue_regs_desc_count),
-      .queue_sweep_desc_count(),
+      .queue_sweep_job_live  (),
       .queue_regs_cmpl_count (queue_regs_cmpl_count),
       .queue_regs_halted     (queue_regs_halted),
       .queue_regs_cmpl_posted(queue_regs_cmpl_posted),

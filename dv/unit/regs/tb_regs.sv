@@ -233,7 +233,7 @@ module tb_regs;
       .queue_regs_cmpl_valid (queue_regs_cmpl_valid),
       .queue_regs_cmpl       (queue_regs_cmpl),
       .queue_regs_desc_count (queue_regs_desc_count),
-      .queue_sweep_desc_count(),
+      .queue_sweep_job_live  (),
       .queue_regs_cmpl_count (queue_regs_cmpl_count),
       .queue_regs_halted     (queue_regs_halted),
       .queue_regs_cmpl_posted(queue_regs_cmpl_posted),

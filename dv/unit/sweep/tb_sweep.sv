@@ -112,7 +112,7 @@ module tb_sweep;
       .queue_sweep_job          (queue_sweep_job),
       .sweep_queue_job_ready    (sweep_queue_job_ready),
       .sweep_queue_halt         (sweep_queue_halt),
-      .queue_sweep_desc_count   (4'(job_offer)),
+      .queue_sweep_job_live     (job_offer),
       .sweep_seq_req_valid      (sweep_seq_req_valid),
       .sweep_seq_req            (sweep_seq_req),
       .seq_sweep_req_ready      (seq_sweep_req_ready),
