@@ -150,7 +150,7 @@ Each line gives an open issue and its reason.
 - With ideal clocks and unbuffered fan-out, synthesis of the full-size block
   still shows one path short of 64 MHz, the sweep controller's reference
   address plus its stride, by 0.53 ns. The sweep controller meets timing in
-  layout with 4.49 ns to spare.
+  layout with 4.08 ns to spare.
 - Back-to-back reads of odd-length pages, and pages under 16 beats, delay the
   next DOUT by a few cycles. The PHY is never stalled.
 - The block does not check the template programming rules of the
