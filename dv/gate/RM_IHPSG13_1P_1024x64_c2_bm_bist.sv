@@ -23,41 +23,26 @@ module RM_IHPSG13_1P_1024x64_c2_bm_bist (
     input  logic [63:0] A_BIST_BM
 );
 
-  localparam int unsigned Words = 1024;
-  localparam int unsigned AddrBits = $clog2(Words);
-  localparam int unsigned Width = 64;
-
-  logic                bist_select;
-  logic                port_clk;
-  logic                port_enable;
-  logic                port_write;
-  logic                port_read;
-  logic [AddrBits-1:0] port_addr;
-  logic [   Width-1:0] port_data;
-  logic [   Width-1:0] port_mask;
-
-  // BIST port selection
-  assign bist_select = (A_BIST_EN === 1'b1);
-  assign port_clk    = bist_select ? A_BIST_CLK : A_CLK;
-  assign port_enable = bist_select ? A_BIST_MEN : A_MEN;
-  assign port_write  = bist_select ? A_BIST_WEN : A_WEN;
-  assign port_read   = bist_select ? A_BIST_REN : A_REN;
-  assign port_addr   = bist_select ? A_BIST_ADDR : A_ADDR;
-  assign port_data   = bist_select ? A_BIST_DIN : A_DIN;
-  assign port_mask   = bist_select ? A_BIST_BM : A_BM;
-
   ryg_sram_model #(
-      .Words(Words),
-      .Width(Width)
+      .Words(1024),
+      .Width(64)
   ) u_array (
-      .clk       (port_clk),
-      .enable    (port_enable),
-      .write     (port_write),
-      .read      (port_read),
-      .addr      (port_addr),
-      .write_data(port_data),
-      .write_mask(port_mask),
-      .read_data (A_DOUT)
+      .clk            (A_CLK),
+      .enable         (A_MEN),
+      .write          (A_WEN),
+      .read           (A_REN),
+      .addr           (A_ADDR),
+      .write_data     (A_DIN),
+      .write_mask     (A_BM),
+      .read_data      (A_DOUT),
+      .bist_select    (A_BIST_EN),
+      .bist_clk       (A_BIST_CLK),
+      .bist_enable    (A_BIST_MEN),
+      .bist_write     (A_BIST_WEN),
+      .bist_read      (A_BIST_REN),
+      .bist_addr      (A_BIST_ADDR),
+      .bist_write_data(A_BIST_DIN),
+      .bist_write_mask(A_BIST_BM)
   );
 
 endmodule
