@@ -117,15 +117,15 @@ figures are the worst over the 73 runs of `dv/tests/top_tests.txt`.
 | Setup slack at 64 MHz, worst unit, fast corner (1.32 V, -40 C) | 0 or more | +4.340 ns | `make pnr` |
 | Hold slack, worst unit, fast corner | 0 or more | +0.165 ns | `make pnr` |
 | Unrouted nets and router DRC violations, every unit | 0 | 0 and 0 | `make pnr` |
-| Cells of the full-size block, SRAM macros, macro area | | 138,631, 50, 7.05 mm² | `make synth` |
-| Setup slack of the full-size block by the layout estimate, slow corner | | +1.65 ns | `make synth` |
+| Cells of the full-size block, SRAM macros, macro area | | 138,608, 50, 7.05 mm² | `make synth` |
+| Setup slack of the full-size block by the layout estimate, slow corner | | +1.40 ns | `make synth` |
 | Line and branch coverage of the RTL | 90% | 99.2% and 99.7% | `make coverage` |
 | Cover points of the test plan hit | all | 109 of 109 | `make coverage` |
 | Mutant rows killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30 (23 killed, 5 equivalent, 2 waived) | `make mutants` |
 
 ## Layout
 
-The full-size block is 138,631 cells, so `make pnr` lays it out unit by unit,
+The full-size block is 138,608 cells, so `make pnr` lays it out unit by unit,
 with the stock OpenROAD-flow-scripts on IHP SG13G2, from one configuration
 (`syn/layout/config.mk`) and one set of constraints (`syn/layout/ryg_rls.sdc`)
 at 64 MHz, with separate minimum and maximum delays on every port. The units
@@ -147,10 +147,10 @@ Each line gives an open issue and its reason.
 - The block uses 50 SRAM macros and 7.05 mm² of macro area, against about 24
   macros and 4.4 mm² in the original budget, because the page state holds three
   bits and the class map two bits per cell.
-- With ideal clocks and unbuffered fan-out, synthesis of the full-size block
-  still shows one path short of 64 MHz, the sweep controller's reference
-  address plus its stride, by 0.53 ns. The sweep controller meets timing in
-  layout with 4.08 ns to spare.
+- With ideal clocks and unbuffered fan-out, the sweep controller's reference
+  address plus its stride meets 64 MHz in synthesis by 0.07 ns only, and it
+  has missed by up to 0.53 ns in builds that differed only elsewhere. The
+  sweep controller meets timing in layout with 4.08 ns to spare.
 - Back-to-back reads of odd-length pages, and pages under 16 beats, delay the
   next DOUT by a few cycles. The PHY is never stalled.
 - The block does not check the template programming rules of the
