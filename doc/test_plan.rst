@@ -537,7 +537,7 @@ those notes lists the points that are still uncovered.
 ============================== ============ ====================
 Measure                        Target       Measured
 ============================== ============ ====================
-Lines of the RTL               90%          99.2% (883/890)
-Branches of the RTL            90%          99.7% (866/869)
+Lines of the RTL               90%          99.2% (882/889)
+Branches of the RTL            90%          99.7% (864/867)
 Cover points of section 8      All          109 of 109
 ============================== ============ ====================
