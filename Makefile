@@ -50,6 +50,8 @@ format:
 # -----------------------------------------------------------------------------
 UNIT_FRAGMENTS := $(sort $(wildcard dv/unit/*/unit.mk))
 include $(UNIT_FRAGMENTS)
+RRS_UNIT_FRAGMENTS := $(sort $(wildcard dv/rrs/unit/*/unit.mk))
+include $(RRS_UNIT_FRAGMENTS)
 -include dv/model/model.mk
 -include dv/top/top.mk
 -include dv/formal/formal.mk

@@ -1,0 +1,1 @@
+rtl/rrs/cmd/ryg_rrs_cmd.sv

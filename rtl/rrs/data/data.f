@@ -1,0 +1,1 @@
+rtl/rrs/data/ryg_rrs_data.sv

@@ -1,0 +1,1 @@
+rtl/rrs/intake/ryg_rrs_intake.sv

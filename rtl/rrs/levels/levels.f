@@ -1,0 +1,1 @@
+rtl/rrs/levels/ryg_rrs_levels.sv

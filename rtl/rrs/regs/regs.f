@@ -1,0 +1,1 @@
+rtl/rrs/regs/ryg_rrs_regs.sv

@@ -1,0 +1,1 @@
+rtl/rrs/sched/ryg_rrs_sched.sv

@@ -1,0 +1,1 @@
+rtl/rrs/soft/ryg_rrs_soft_buf.sv
