@@ -7,13 +7,14 @@ GATESYN      ?= gatesyn
 POPPY        ?= poppy
 SIM_VERILATE ?= $(POPPY) verilate
 
-.PHONY: elab test-top-sim synth
+.PHONY: elab test-top-sim synth synth-rrs
 
 # -----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
 # -----------------------------------------------------------------------------
 elab:
 	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(RTL_F)
+	$(GATESYN) lint --top $(RRS_TOP) --rules chip --no-latches -f $(RRS_RTL_F)
 
 # -----------------------------------------------------------------------------
 # Top-level tests built by the team simulator's Verilator front end
@@ -89,6 +90,10 @@ synth:
 	    "") echo "synth: no setup slack in the log" >&2; exit 1 ;; \
 	    -*) echo "synth: negative setup slack at the slow corner" >&2; exit 1 ;; \
 	  esac
+
+# The sequencer, synthesized and timed the same way in a folder of its own
+synth-rrs:
+	$(MAKE) synth TOP=$(RRS_TOP) RTL_F=$(RRS_RTL_F) SYNTH_DIR=$(BUILD)/synth-rrs
 
 # -----------------------------------------------------------------------------
 # Layout, gate-level and equivalence fragments
