@@ -226,10 +226,12 @@ every verdict it owed. It grants at most 8 slots in all, and it is reset only
 together with the block or while ``llr_link_up`` is low.
 
 A delivery normally sends exactly the codeword's beats, the last with
-``llr_last`` high and ``llr_aborted`` low. A delivery that is cut after its
-first beat (section 9) ends with one closing beat whose 64 LLRs are zero, with
-``llr_last`` and ``llr_aborted`` high. A delivery cut before its first beat
-sends nothing.
+``llr_last`` high and ``llr_aborted`` low. A delivery that ends early sends a
+closing beat whose 64 LLRs are zero, with ``llr_last`` and ``llr_aborted``
+high. For a length error (section 7.1) the closing beat takes the place of the
+beat that broke the rule. For a flush it follows the last beat sent. A
+delivery therefore never sends more beats than the codeword has. A delivery
+whose first beat did not arrive before the flush cycle sends nothing.
 
 2.8 Verdict stream
 ------------------
@@ -336,9 +338,16 @@ and when a CMD write does not set exactly one of bits 2:0 or sets a bit above
 them, or sets RESTORE while the block is busy. The block is busy while a
 request is running (accepted and not yet posted for completion), an abort is
 in progress or a restore runs. Locked registers are CFG, PAGE_TYPE, LEVEL,
-MODE and TEMPLATE. Unmapped and refused reads return zero. Every other
-register and table may be written at any time, and the write takes effect at
-the clock edge that ends the access.
+MODE and TEMPLATE, and they stay locked in the cycle after an accepted ABORT
+or RESTORE. Unmapped and refused reads return zero. Every other register and
+table may be written at any time.
+
+An access is decoded in its SETUP cycle, and its PSLVERR and read data come
+from the values held then. A write takes effect at the clock edge that ends
+the access, which is the edge where the same-cycle rules of section 10 apply.
+An access whose SETUP cycle falls in reset completes in the first cycle after
+reset, with one wait state. The reserved upper bits of the signed fields of
+LLR_TABLE, TRACKED and RETRY read as zero.
 
 The register header ``sw/ryg_rrs_regs.h`` gives every address and field.
 
@@ -428,7 +437,8 @@ ready. It shows fail when any bit of the fail mask is set. The reset value
 takes bit 6 as ready and bit 0 as fail.
 
 HARD_LLR gives the magnitude ``m`` of hard deliveries: cell bit 0 becomes
-``+m`` and bit 1 becomes ``-m``.
+``+m`` and bit 1 becomes ``-m``. A delivery uses the value of the cycle its
+DOUT is accepted.
 
 4.7 Command tables
 ------------------
@@ -474,7 +484,8 @@ Code  Kind         Emitted PHY entry
 
 A template runs from its first entry up to its END and wraps past entry 127.
 The named level of a level-change template is the lowest level of the mode
-that needs the template (section 6.2). A level-change template must write
+whose ``change_start`` points at the template, whether or not that level
+needs the change. A level-change template must write
 exactly the levels of the mode whose ``change_start`` points at it, each
 through DIN_OFFSET or DIN_LEVEL. A vendor whose feature holds several levels
 therefore points all of them at one template.
@@ -533,14 +544,20 @@ attempt:
   latched an out-of-range soft attempt;
 * otherwise UNCORRECTABLE.
 
-A soft attempt is seven reads of the codeword at soft positions ``k`` in the
+A request with hard_limit 0 makes its soft attempt first, or completes with
+SOFT_RANGE at once when it latched an out-of-range soft attempt. A soft
+attempt is seven reads of the codeword at soft positions ``k`` in the
 order 3, 2, 4, 1, 5, 0, 6, followed by one delivery of the combined LLRs. A
 failing verdict of the soft attempt completes the request with UNCORRECTABLE.
 
 5.4 Offsets
 -----------
 
-Every level of the request's mask is set before every read. The offset of
+Every level of the request's mask is set before every read. A read takes
+TRACKED and RETRY as they stand when it is picked, so a write to a group's or
+step's entries changes the reads picked after it, and the soft reads of a
+running soft attempt are distinct only if the entries are not written during
+the attempt. The offset of
 level ``l`` of a hard read at step ``j`` is
 ``clamp(tracked[g][l] + retry[j][l], min_l, max_l)``. For soft read ``k`` the
 centre ``clamp(tracked[g][l] + retry[h][l], min_l + 3 s, max_l - 3 s)`` is
@@ -584,7 +601,8 @@ A die's state is unknown after reset, an abort, a PHY error on it, a
 DIE_TIMEOUT, and a flush that finds an operation of the die in progress. A die
 of unknown state gets status polls only, the first at once and later ones
 POLL_INTERVAL cycles after each status beat, until a poll shows ready. A
-ready poll makes the state known whatever its fail bits. When POLL_LIMIT polls
+ready poll makes the state known, and its fail bits are ignored unless the
+die has an owner. When POLL_LIMIT polls
 in a row show busy, every request waiting to read the die completes with
 DIE_TIMEOUT and the die stays unknown. An unknown die with no request waiting
 for it is not polled.
@@ -594,7 +612,8 @@ the read to the last beat of its data-out. No other request changes a level,
 starts an array read or transfers data on the die in that time. The first
 poll of an owned die comes POLL_DELAY cycles after the read's last entry is
 accepted, later ones POLL_INTERVAL cycles after each status beat. A poll that
-shows ready and fail ends the owner with STATUS_FAIL, one that shows ready
+shows ready and fail ends the owner with STATUS_FAIL, whether the die's state
+was known or not, one that shows ready
 makes its data-out due, and when POLL_LIMIT polls in a row show busy the owner
 completes with DIE_TIMEOUT.
 
@@ -648,9 +667,10 @@ request's soft buffer as below, and soft read 6 is combined and mapped on its
 way to the LLR stream.
 
 A burst whose last flag comes early, or whose last beat lacks it, ends its
-request with PHY_LENGTH and a flush. The beat with the early flag, or the
-last expected beat, closes the delivery with ``llr_aborted`` set, and the
-beats that follow are stray.
+request with PHY_LENGTH and a flush. In a delivery, the beat with the early
+flag, or the last expected beat, is sent as the closing beat of section 2.7,
+and the beats that follow are stray. A poll burst with a length error gives no
+status.
 
 7.2 Soft state
 --------------
@@ -704,35 +724,54 @@ The top-level tests measure these limits on every run.
 
 When WATCHDOG is not zero, the walker counts the cycles in which an entry is
 presented and not accepted, or a DOUT is outstanding with no beat arriving.
-The count restarts on every accepted entry and every beat. When it reaches
-WATCHDOG, the request that owns the presented entry, or the outstanding
-burst, completes with PHY_TIMEOUT. A PHY timeout, a length error and a
-status fail each flush the PHY, make the request's die unknown and set
-IRQ_STATUS.PHY_ERROR. Other requests carry on. A request whose operation was
-cut by the flush runs that operation again once its die is known; a cut
-data-out keeps its credit and tag.
+The count restarts on every accepted entry and every beat. WATCHDOG must
+exceed the longest WAIT of the templates. When the count reaches WATCHDOG,
+the request that owns the presented entry, or the outstanding burst,
+completes with PHY_TIMEOUT. A PHY timeout, a length error and a status fail
+each flush the PHY, make the die unknown and set IRQ_STATUS.PHY_ERROR. An
+error on a poll of a die that has no owner (a die of unknown state) ends
+every request waiting to read that die with the error's status. A poll or
+data-out template that reaches its END without a DOUT ends its request with
+PHY_TIMEOUT at once, because no burst would ever come.
+
+An operation is in progress from its pick until its last entry is accepted,
+and a poll or data-out also until the last beat of its burst. A flush makes
+the die of every operation in progress unknown, and each such operation is
+cut. Other requests carry on, and a request whose operation was cut runs it
+again once its die is known:
+
+* a cut read, poll or data-out runs again from its first template;
+* a cut data-out that sent no beat before the flush cycle keeps its credit and
+  tag;
+* a cut delivery that sent a beat has ended on the stream (section 9.2), so
+  its rerun takes a new credit and tag, and the verdict of the cut delivery is
+  late;
+* a cut soft read restarts the soft attempt at read 3, keeping its buffer,
+  because its soft state may hold part of the cut read.
 
 9.2 Cut deliveries
 ------------------
 
-A delivery that has sent a beat and is cut by a flush ends on the stream with
-the closing beat of section 2.7. The consumer returns one verdict and one
-credit for it, as for any delivery.
+A delivery has sent a beat when its first beat arrived before the flush
+cycle. Such a delivery, cut by a flush, ends on the stream with the closing
+beat of section 2.7. The consumer returns one verdict and one credit for it,
+as for any delivery, and its tag stays reserved until that verdict.
 
 9.3 Abort
 ---------
 
 CMD.ABORT flushes the PHY, ends any open delivery as in section 9.2, makes
 every die unknown, frees the soft buffers, and completes every running
-request with ABORTED. Credits held by requests that sent no beat go back to
-the count and their tags are freed. ``req_ready`` is low until the abort
+request with ABORTED. Credits held by requests whose delivery sent no beat
+before the flush cycle go back to the count and their tags are freed. ``req_ready`` is low until the abort
 reaches idle, within 32 cycles, and then IRQ_STATUS.ABORT_DONE is set.
 
 9.4 Restore
 -----------
 
-CMD.RESTORE, accepted only while the block is not busy, takes the dies from 0
-to DIE_LAST in turn. A die of unknown state is polled until ready, and then
+CMD.RESTORE is accepted while STATUS.BUSY is clear. It holds ``req_ready``
+low at once, waits until the requests accepted before it have completed, and
+then takes the dies from 0 to DIE_LAST in turn. A die of unknown state is polled until ready, and then
 every level of the modes in CFG.RESTORE_MODES whose cache entry is not valid
 or not zero is written with offset 0 through its level-change template. A die
 that reaches POLL_LIMIT is skipped and sets STATUS.RESTORE_FAILED. A PHY error
@@ -763,16 +802,19 @@ Completion back-pressure and verdicts     Verdicts are always taken, and
 Verdict and VERDICT_TIMEOUT expiry        The verdict is matched
 Late verdict and a new delivery that      Tags stay reserved until their
 would take its tag                        verdict, so no tag is shared
-Locked register write and a request       The write takes effect. The
-accepted in the same cycle                request is checked with the old
-                                          values and runs with the new ones,
-                                          so software must not write a
-                                          locked register while it presents
+Locked register write and a request       The write takes effect, and the
+accepted in the same cycle                request may run with the old or
+                                          the new values (order free), so
+                                          software must not write a locked
+                                          register while it presents
                                           requests
-CMD.RESTORE and a request in the same     The request is accepted, RESTORE
-cycle                                     gets PSLVERR
+CMD.RESTORE and a request in the same     The request is accepted and
+cycle                                     completes, then the restore runs
 IRQ_STATUS write-one and its event        The bit stays set
 CMD.CLEAR_COUNTERS and a count event      The event is lost
-First beat of a delivery and CMD.ABORT    The delivery has sent a beat and
-                                          ends with its closing beat
+First beat of a delivery arriving       The delivery has sent a beat, ends
+before the flush of an abort              with its closing beat, and its tag
+                                          waits for its verdict
+CMD.ABORT and a request transfer in the   The request is accepted and
+same cycle                                completes with ABORTED
 ========================================= ===================================
