@@ -37,7 +37,7 @@ module ryg_rrs_llr_scale
   always_comb begin
     for (int unsigned d = 1; d <= SoftCentre; d++) begin
       centre_right[SoftCentre+d] = llr_table[d];
-      centre_right[SoftCentre-d] = negate_saturated(llr_table[RegionCount-d]);
+      centre_right[SoftCentre-d] = negate_saturated(llr_table[RegionCount-1-d]);
     end
     centre_right[SoftCentre] = ($signed(llr_table[0]) < $signed(above_negated)) ? llr_table[0] :
         above_negated;

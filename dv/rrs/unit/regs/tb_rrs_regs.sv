@@ -303,7 +303,7 @@ module tb_rrs_regs;
     if (delta > 0) begin
       value = table_value[delta];
     end else if (delta < 0) begin
-      value = negate_saturated(table_value[RegionCount+delta]);
+      value = negate_saturated(table_value[RegionCount-1+delta]);
     end else begin
       value = table_value[0];
       if (negate_saturated(table_value[RegionCount-1]) < value) begin
