@@ -157,5 +157,17 @@ out.
 
 Each buffer holds 320 words of two beats, 512 bits a word, in one
 ``ryg_ram_1p`` of 512 words. Each word is read once and written once per two
-beats, the reads run ahead of the beats, and the macro outputs are registered
-before any logic, so a burst at one beat per cycle never waits.
+beats, and the macro outputs are registered before any logic, so a burst at
+one beat per cycle never waits. A word is read in the cycle after its first
+beat enters, and the four stages of ``SoftLatency`` (read, registered output,
+combine, output) cover the macro's delay. Reads take the port first, and one
+write slot holds a finished word until a cycle without a read.
+
+The buffer has no forwarding from a pending write to a read. On one buffer an
+operation must therefore start at least ``SoftLatency`` cycles after the last
+beat of the one before, which the top always meets because an array read and a
+poll separate two data-outs of one request. The checker asserts it.
+
+From a beat on ``phy_data`` to its LLRs on ``llr_valid`` the data path takes
+``SoftLatency + 2`` cycles for every kind of delivery, so deliveries leave in
+the order of their bursts.
