@@ -437,8 +437,8 @@ ready. It shows fail when any bit of the fail mask is set. The reset value
 takes bit 6 as ready and bit 0 as fail.
 
 HARD_LLR gives the magnitude ``m`` of hard deliveries: cell bit 0 becomes
-``+m`` and bit 1 becomes ``-m``. A delivery uses the value of the cycle its
-DOUT is accepted.
+``+m`` and bit 1 becomes ``-m``, with the value section 7.3 gives the
+delivery.
 
 4.7 Command tables
 ------------------
@@ -698,8 +698,10 @@ where negation saturates, so -32,768 becomes +32,767. The value is shifted
 right by the table's scale, rounded half away from zero, and clamped to
 -15 to +15. The channel LLR is that result for ``c = 0``, its negation for
 ``c = 1``, and 0 for a noisy cell. The block scales the seven values of each
-table when the table or its LLR_CFG is written, and a delivery uses the
-values of the cycle its data-out's DOUT is accepted.
+table in the two cycles after the table or its LLR_CFG is written. A delivery
+uses the scaled values, and HARD_LLR, of the cycle after its DOUT is accepted,
+or of the cycle it reaches the head of the DOUT queue when it waits behind
+another burst.
 
 8. Targets
 ==========
@@ -793,8 +795,8 @@ Hardware HISTORY update and an APB write  The hardware update is kept
 to the same entry
 TRACKED, RETRY or HISTORY write and the   The read uses the old value
 read that takes it
-LLR table write and a delivery's DOUT     The delivery uses the old values
-acceptance
+LLR table write within three cycles     The delivery uses the old or the
+before a delivery's DOUT acceptance       new values (order free)
 Credit return and a data-out pick         The pick sees the old count, the
                                           returned credit counts next cycle
 Completion back-pressure and verdicts     Verdicts are always taken, and

@@ -57,8 +57,9 @@ regs_cfg, regs_*_table,       Levels from flops, changed at the edge that
 regs_page_types,              ends the APB write
 regs_history, regs_llr_cfg
 regs_llr_scaled               Flops, the scaled values of each table,
-                              updated the cycle after a write to the table
-                              or its LLR_CFG
+                              updated two cycles after the edge that ends a
+                              write to the table or its LLR_CFG, through two
+                              pipeline stages
 levels_regs_group/step to     Registered read: the offsets of the group and
 regs_levels_tracked/retry     step given in cycle ``t`` are valid in
                               ``t + 1``

@@ -44,7 +44,7 @@ module ryg_rrs_regs_chk
     input logic [IrqCount-1:0] irq_event,
     input logic [IrqCount-1:0] irq_clear,
 
-    input logic                                llr_write,
+    input logic                                scale_done,
     input rrs_llr_scaled_t [LlrTableCount-1:0] regs_llr_scaled,
 
     input logic [    GroupBits-1:0]                                levels_regs_group,
@@ -203,7 +203,7 @@ module ryg_rrs_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) scaled_in_range);
 
   a_scaled_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !llr_write |=> $stable(regs_llr_scaled));
+  assert property (@(posedge clk) disable iff (!rst_n) !scale_done |=> $stable(regs_llr_scaled));
 
 endmodule
 

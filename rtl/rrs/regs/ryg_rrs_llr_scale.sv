@@ -1,6 +1,6 @@
 // =============================================================================
 // ryg_rrs_llr_scale.sv
-// Scales one LLR table to channel LLRs
+// Two-stage scaler of one LLR table to channel LLRs
 // =============================================================================
 
 module ryg_rrs_llr_scale
@@ -11,10 +11,17 @@ module ryg_rrs_llr_scale
   import ryg_rrs_pkg::ChanLlrBits;
   import ryg_rrs_pkg::ChanLlrMax;
   import ryg_rrs_pkg::LlrScaleBits;
+  import ryg_rrs_pkg::LlrTableBits;
   import ryg_rrs_pkg::rrs_llr_scaled_t;
 (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            start,
+    input  logic            [LlrTableBits-1:0]              start_table,
     input  logic            [ RegionCount-1:0][LlrBits-1:0] llr_table,
     input  logic            [LlrScaleBits-1:0]              llr_scale,
+    output logic                                            done,
+    output logic            [LlrTableBits-1:0]              done_table,
     output rrs_llr_scaled_t                                 llr_scaled
 );
 
@@ -43,6 +50,26 @@ module ryg_rrs_llr_scale
         above_negated;
   end
 
+  // Stage register
+  logic [  SoftDeltas-1:0][LlrBits-1:0] centre_right_q;
+  logic [LlrScaleBits-1:0]              scale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done           <= 1'b0;
+      done_table     <= '0;
+      centre_right_q <= '0;
+      scale_q        <= '0;
+    end else begin
+      done <= start;
+      if (start) begin
+        done_table     <= start_table;
+        centre_right_q <= centre_right;
+        scale_q        <= llr_scale;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Shift, round half away from zero, clamp
   // ---------------------------------------------------------------------------
@@ -50,7 +77,7 @@ module ryg_rrs_llr_scale
   // 32,768 plus half of 2^15 still fits in 16 unsigned bits.
   logic [LlrBits-1:0] round_half;
 
-  assign round_half = (LlrBits'(1) << llr_scale) >> 1;
+  assign round_half = (LlrBits'(1) << scale_q) >> 1;
 
   always_comb begin
     for (int unsigned d = 0; d < SoftDeltas; d++) begin
@@ -59,9 +86,9 @@ module ryg_rrs_llr_scale
       logic [    LlrBits-1:0] shifted;
       logic [ChanLlrBits-1:0] clamped;
 
-      negative = centre_right[d][LlrBits-1];
-      magnitude = negative ? (~centre_right[d] + 1'b1) : centre_right[d];
-      shifted = (magnitude + round_half) >> llr_scale;
+      negative = centre_right_q[d][LlrBits-1];
+      magnitude = negative ? (~centre_right_q[d] + 1'b1) : centre_right_q[d];
+      shifted = (magnitude + round_half) >> scale_q;
       clamped = (shifted > ChanMax) ? ChanLlrBits'(ChanLlrMax) : shifted[ChanLlrBits-1:0];
       llr_scaled[d] = negative ? (~clamped + 1'b1) : clamped;
     end

@@ -705,11 +705,12 @@ module ryg_rrs_regs
   // ---------------------------------------------------------------------------
   // LLR tables
   // ---------------------------------------------------------------------------
-  logic                                            llr_write;
-  logic            [LlrTableBits-1:0]              scale_table;
-  logic            [ RegionCount-1:0][LlrBits-1:0] scale_values;
-  logic            [LlrScaleBits-1:0]              scale_shift;
-  rrs_llr_scaled_t                                 scale_result;
+  logic                               llr_write;
+  logic                               scale_start_q;
+  logic            [LlrTableBits-1:0] scale_table_q;
+  logic                               scale_done;
+  logic            [LlrTableBits-1:0] scale_done_table;
+  rrs_llr_scaled_t                    scale_result;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -731,35 +732,41 @@ module ryg_rrs_regs
     end
   end
 
-  // The written table is scaled with the new word merged in, so the scaled
-  // values change at the same edge as the table and never lag it.
-  assign llr_write   = write_llr_value || write_llr_cfg;
-  assign scale_table = write_llr_cfg ? write_llr_cfg_table : write_llr_table;
+  // The table is scaled from its stored words in the cycle after the write,
+  // through two pipeline stages, so the scaled values follow a write within
+  // three cycles. A merge of the written word ahead of the scaler did not meet
+  // 64 MHz.
+  assign llr_write = write_llr_value || write_llr_cfg;
 
-  always_comb begin
-    scale_values = llr_table_q[scale_table];
-    scale_shift  = llr_cfg_q[scale_table].scale;
-    if (write_llr_value) begin
-      scale_values[write_llr_region] = write_data_q[LlrBits-1:0];
-    end
-    if (write_llr_cfg) begin
-      scale_shift = write_data_q[11:8];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_start_q <= 1'b0;
+      scale_table_q <= '0;
+    end else begin
+      scale_start_q <= llr_write;
+      if (llr_write) begin
+        scale_table_q <= write_llr_cfg ? write_llr_cfg_table : write_llr_table;
+      end
     end
   end
 
   ryg_rrs_llr_scale u_llr_scale (
-      .llr_table (scale_values),
-      .llr_scale (scale_shift),
-      .llr_scaled(scale_result)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (scale_start_q),
+      .start_table(scale_table_q),
+      .llr_table  (llr_table_q[scale_table_q]),
+      .llr_scale  (llr_cfg_q[scale_table_q].scale),
+      .done       (scale_done),
+      .done_table (scale_done_table),
+      .llr_scaled (scale_result)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_scaled_q <= '0;
-    end else begin
-      if (llr_write) begin
-        llr_scaled_q[scale_table] <= scale_result;
-      end
+    end else if (scale_done) begin
+      llr_scaled_q[scale_done_table] <= scale_result;
     end
   end
 

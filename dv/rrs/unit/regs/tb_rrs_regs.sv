@@ -513,6 +513,10 @@ module tb_rrs_regs;
   // ---------------------------------------------------------------------------
   // Output checks, every cycle
   // ---------------------------------------------------------------------------
+  localparam int ScaleLag = 2;
+  logic [ChanLlrBits-1:0] scaled_history       [ScaleLag+1][LlrTableCount][SoftDeltas];
+  logic                   scaled_primed = 1'b0;
+
   function automatic void check_outputs();
     logic [31:0] word;
     logic [31:0] word1;
@@ -599,8 +603,18 @@ module tb_rrs_regs;
       for (int unsigned r = 0; r < RegionCount; r++) begin
         table_value[r] = int'($signed(shadow[word_index(llr_table_addr(t, r))][15:0]));
       end
+      // The scaled values follow the stored table by ScaleLag cycles
+      for (int lag = ScaleLag; lag > 0; lag--) scaled_history[lag][t] = scaled_history[lag-1][t];
       for (int d = -3; d <= 3; d++) begin
-        if (regs_llr_scaled[t][d+3] !== reference_llr(table_value, scale, d)) begin
+        scaled_history[0][t][d+3] = reference_llr(table_value, scale, d);
+        if (!scaled_primed) begin
+          for (int lag = 1; lag <= ScaleLag; lag++) begin
+            scaled_history[lag][t][d+3] = scaled_history[0][t][d+3];
+          end
+        end
+      end
+      for (int d = -3; d <= 3; d++) begin
+        if (regs_llr_scaled[t][d+3] !== scaled_history[ScaleLag][t][d+3]) begin
           fail($sformatf(
                "table %0d scale %0d d %0d scaled %0d, expected %0d",
                t,
@@ -610,7 +624,7 @@ module tb_rrs_regs;
                    regs_llr_scaled[t][d+3]
                ),
                $signed(
-                   reference_llr(table_value, scale, d)
+                   scaled_history[ScaleLag][t][d+3]
                )
                ));
         end
@@ -656,8 +670,10 @@ module tb_rrs_regs;
           || regs_sched_restore !== 1'b0) begin
         fail("outputs active in reset");
       end
+      scaled_primed = 1'b0;
     end else if (model_live) begin
       check_outputs();
+      scaled_primed = 1'b1;
     end
     if (random_reads && !hook_level_read) begin
       levels_regs_group  = GroupBits'($urandom);
