@@ -35,7 +35,8 @@ module ryg_rrs_cmd_chk
     input logic       out_valid_q,
     input logic       queue_push,
     input logic       queue_push_ready,
-    input logic [1:0] queue_count
+    input logic [1:0] queue_count,
+    input logic       walk_missing_dout
 );
 
   localparam int unsigned QueueDepth = 2;
@@ -145,24 +146,31 @@ module ryg_rrs_cmd_chk
       timeout_seen_q <= 1'b0;
     end else if (phy_flush) begin
       timeout_seen_q <= 1'b0;
-    end else if (cmd_sched_timeout_valid) begin
+    end else if (cmd_sched_timeout_valid && !$past(walk_missing_dout)) begin
       timeout_seen_q <= 1'b1;
     end
   end
 
   a_timeout_once :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_sched_timeout_valid |-> !timeout_seen_q);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_sched_timeout_valid && !$past(
+      walk_missing_dout
+  ) |-> !timeout_seen_q);
 
   a_timeout_not_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) phy_flush |-> !cmd_sched_timeout_valid);
 
+  // A template that ends without its DOUT is reported apart from the watchdog
   a_timeout_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_sched_timeout_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_sched_timeout_valid && !$past(
+      walk_missing_dout
+  ) |-> $past(
       watchdog
   ) != '0);
 
   a_timeout_stall :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_sched_timeout_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_sched_timeout_valid && !$past(
+      walk_missing_dout
+  ) |-> $past(
       (phy_cmd_valid && !phy_cmd_ready) || cmd_data_dout_valid
   ));
 
@@ -213,5 +221,6 @@ bind ryg_rrs_cmd ryg_rrs_cmd_chk u_chk (
     .out_valid_q            (out_valid_q),
     .queue_push             (queue_push),
     .queue_push_ready       (queue_push_ready),
-    .queue_count            (queue_count)
+    .queue_count            (queue_count),
+    .walk_missing_dout      (walk_missing_dout)
 );

@@ -107,6 +107,7 @@ module ryg_rrs_cmd
   logic                                                walk_job_dout;
   logic                                                walk_is_dout;
   logic                                                walk_end;
+  logic                                                walk_missing_dout;
   logic                                                walk_terminal;
   logic                                                walk_done;
   logic                                                walk_move;
@@ -597,11 +598,17 @@ module ryg_rrs_cmd
     end
   end
 
+  // A poll or data-out template that ends without its DOUT would leave the
+  // scheduler waiting for a burst, so it is reported at once as a timeout.
+  assign walk_missing_dout = walk_move && walk_done && walk_job_dout && !walk_job_q.skip &&
+      !walk_is_dout &&
+      !sched_cmd_flush;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeout_valid_q <= 1'b0;
     end else begin
-      timeout_valid_q <= watchdog_expire;
+      timeout_valid_q <= watchdog_expire || walk_missing_dout;
     end
   end
 
@@ -613,6 +620,10 @@ module ryg_rrs_cmd
       timeout_q.burst <= queue_busy;
       timeout_q.ctx   <= queue_busy ? cmd_data_dout.ctx : out_q.dout.ctx;
       timeout_q.die   <= queue_busy ? cmd_data_dout.die : out_q.entry.target;
+    end else if (walk_missing_dout) begin
+      timeout_q.burst <= 1'b0;
+      timeout_q.ctx   <= walk_job_q.ctx;
+      timeout_q.die   <= walk_job_q.die;
     end
   end
 

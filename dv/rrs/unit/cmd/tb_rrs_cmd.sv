@@ -304,17 +304,22 @@ module tb_rrs_cmd;
   endfunction
 
   // Coverage counts
-  int kinds_seen        [16];
-  int din_encodings_seen[ 2] [3];
-  int din_invalid_seen;
-  int row_bytes_seen    [ 4];
-  int column_bytes_seen [ 2];
-  int dout_as_end_seen;
-  int reserved_end_seen;
-  int wraps_seen;
-  int limits_seen;
-  int empty_last_seen;
-  int skips_seen;
+  int           kinds_seen        [16];
+  int           din_encodings_seen[ 2] [3];
+  int           din_invalid_seen;
+  int           row_bytes_seen    [ 4];
+  int           column_bytes_seen [ 2];
+  int           dout_as_end_seen;
+  int           reserved_end_seen;
+  int           wraps_seen;
+  int           limits_seen;
+  int           empty_last_seen;
+  int           skips_seen;
+
+  // Poll and data-out templates that end without a DOUT, reported as timeouts
+  // at the walker's own pace
+  rrs_timeout_t missing_dout      [ $];
+  int           missing_dout_seen;
 
   function automatic int job_entries(rrs_job_t job, int job_id, ref exp_entry_t list[$]);
     int count;
@@ -415,6 +420,11 @@ module tb_rrs_cmd;
       if (kind == 10) break;
     end
     if (count > 0) list[list.size()-1].job_final = 1'b1;
+    if (job_dout && (count == 0 || list[list.size()-1].tpl_kind != 10)) begin
+      rrs_timeout_t missing;
+      missing = '{burst: 1'b0, ctx: job.ctx, die: job.die};
+      missing_dout.push_back(missing);
+    end
     return count;
   endfunction
 
@@ -478,6 +488,7 @@ module tb_rrs_cmd;
 
   task automatic clear_model();
     exp_entries.delete();
+    missing_dout.delete();
     exp_done.delete();
     exp_queue.delete();
     watchdog_count = 0;
@@ -550,8 +561,18 @@ module tb_rrs_cmd;
       dout_waits_seen++;
 
     // Watchdog pulse decided in the previous cycle
-    if (cmd_sched_timeout_valid != timeout_expected)
-      fail($sformatf("timeout %0d, expected %0d", cmd_sched_timeout_valid, timeout_expected));
+    if (cmd_sched_timeout_valid && !timeout_expected && missing_dout.size() != 0 &&
+        cmd_sched_timeout == missing_dout[0]) begin
+      void'(missing_dout.pop_front());
+      missing_dout_seen++;
+    end else if (cmd_sched_timeout_valid != timeout_expected)
+      fail($sformatf(
+           "timeout %0d %p, expected %0d, %0d templates without a DOUT pending",
+           cmd_sched_timeout_valid,
+           cmd_sched_timeout,
+           timeout_expected,
+           missing_dout.size()
+           ));
     else if (timeout_expected && cmd_sched_timeout != timeout_payload)
       fail($sformatf("timeout %p, expected %p", cmd_sched_timeout, timeout_payload));
     if (cmd_sched_timeout_valid) begin
@@ -1279,6 +1300,7 @@ module tb_rrs_cmd;
     expect_true(wraps_seen > 0 && limits_seen > 0, "wrap or walk limit not covered");
     expect_true(dout_as_end_seen > 0 && reserved_end_seen > 0, "DOUT or reserved END not covered");
     expect_true(empty_last_seen > 0 && skips_seen > 0, "empty or skipped last job not covered");
+    expect_true(missing_dout_seen > 0, "poll or data-out template without a DOUT not covered");
     for (int kind = 1; kind < 12; kind++) expect_true(kinds_seen[kind] > 0, "template kind missed");
     for (int encoding = 0; encoding < 3; encoding++) begin
       expect_true(din_encodings_seen[0][encoding] > 0, "DIN_OFFSET encoding missed");
