@@ -322,12 +322,13 @@ module ryg_rrs_data
   // ---------------------------------------------------------------------------
   // LLR mapping
   // ---------------------------------------------------------------------------
-  llr_ctrl_t                  map_ctrl;
-  logic        [BeatBits-1:0] map_bits;
-  beat_state_t                map_state;
-  chan_llr_t                  hard_plus;
-  chan_llr_t                  hard_minus;
-  chan_llr_t   [BeatBits-1:0] map_llr;
+  llr_ctrl_t                            map_ctrl;
+  chan_llr_t   [(1<<SoftIndexBits)-1:0] table_padded;
+  logic        [          BeatBits-1:0] map_bits;
+  beat_state_t                          map_state;
+  chan_llr_t                            hard_plus;
+  chan_llr_t                            hard_minus;
+  chan_llr_t   [          BeatBits-1:0] map_llr;
 
   assign map_ctrl   = delay_ctrl_q[SoftLatency-1];
   assign map_bits   = delay_bits_q[SoftLatency-1];
@@ -335,13 +336,19 @@ module ryg_rrs_data
   assign hard_plus  = {1'b0, map_ctrl.hard_llr};
   assign hard_minus = -hard_plus;
 
+  // Padded to a power of two, so the index of a noisy cell stays in range
+  always_comb begin
+    table_padded                 = '0;
+    table_padded[SoftDeltas-1:0] = map_ctrl.table_values;
+  end
+
   // Noisy cells are erasures, and so is every cell of a soft beat whose state
   // did not come back. Table entry d + 3 holds the LLR of the centre
   // bit for difference count d, negated for a centre bit of one.
   always_comb begin
     for (int i = 0; i < BeatBits; i++) begin
       chan_llr_t value;
-      value = map_ctrl.table_values[3'(map_state[i].delta+3'd3)];
+      value = table_padded[3'(map_state[i].delta+3'd3)];
       if (map_ctrl.aborted) begin
         map_llr[i] = '0;
       end else if (!map_ctrl.soft_beat) begin

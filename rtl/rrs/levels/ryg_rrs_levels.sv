@@ -91,76 +91,78 @@ module ryg_rrs_levels
   // Declarations
   // ---------------------------------------------------------------------------
   // Operation
-  logic                                                                        run_q;
-  logic                                                                        busy_q;
-  logic                                                                        op_fire;
-  logic                                                                        op_direct;
+  logic                                                                         run_q;
+  logic                                                                         busy_q;
+  logic                                                                         op_fire;
+  logic                                                                         op_direct;
   // Group, step and soft step are used only as the operation transfers
   // verilator lint_off UNUSEDSIGNAL
-  rrs_op_t                                                                     op_q;
+  rrs_op_t                                                                      op_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                                        op_read;
-  logic                                                                        op_restore;
-  level_set_t                                                                  op_levels;
-  logic          [TemplateIndexBits-1:0]                                       read_start_q;
+  logic                                                                         op_read;
+  logic                                                                         op_restore;
+  level_set_t                                                                   op_levels;
+  logic          [ TemplateIndexBits-1:0]                                       read_start_q;
 
   // Level table of the mode
-  level_entry_t  [       ModeLevels-1:0]                                       entry_s0;
-  sum_t                                                                        step_s0;
-  sum_t                                                                        three_steps_s0;
-  sum_t                                                                        shift_s0;
-  sum_t          [       ModeLevels-1:0]                                       level_min_q;
-  sum_t          [       ModeLevels-1:0]                                       level_max_q;
-  logic          [       ModeLevels-1:0][TemplateIndexBits-1:0]                level_change_q;
-  sum_t                                                                        three_steps_q;
-  sum_t                                                                        shift_q;
+  level_entry_t  [        ModeLevels-1:0]                                       entry_s0;
+  sum_t                                                                         step_s0;
+  sum_t                                                                         three_steps_s0;
+  sum_t                                                                         shift_s0;
+  sum_t          [        ModeLevels-1:0]                                       level_min_q;
+  sum_t          [        ModeLevels-1:0]                                       level_max_q;
+  logic          [        ModeLevels-1:0][TemplateIndexBits-1:0]                level_change_q;
+  sum_t                                                                         three_steps_q;
+  sum_t                                                                         shift_q;
 
   // Offset pipeline
-  logic                                                                        calc_s1_q;
-  logic                                                                        calc_s2_q;
-  logic                                                                        calc_s3_q;
-  sum_t          [       ModeLevels-1:0]                                       sum_s1;
-  sum_t          [       ModeLevels-1:0]                                       low_s1;
-  sum_t          [       ModeLevels-1:0]                                       high_s1;
-  level_set_t    [       ModeLevels-1:0]                                       share_s1;
-  sum_t          [       ModeLevels-1:0]                                       sum_s2_q;
-  sum_t          [       ModeLevels-1:0]                                       low_s2_q;
-  sum_t          [       ModeLevels-1:0]                                       high_s2_q;
-  level_set_t    [       ModeLevels-1:0]                                       share_q;
-  sum_t          [       ModeLevels-1:0]                                       offset_s2;
-  logic          [       ModeLevels-1:0][        LevelBits-1:0]                offsets_q;
+  logic                                                                         calc_s1_q;
+  logic                                                                         calc_s2_q;
+  logic                                                                         calc_s3_q;
+  sum_t          [        ModeLevels-1:0]                                       sum_s1;
+  sum_t          [        ModeLevels-1:0]                                       low_s1;
+  sum_t          [        ModeLevels-1:0]                                       high_s1;
+  level_set_t    [        ModeLevels-1:0]                                       share_s1;
+  sum_t          [        ModeLevels-1:0]                                       sum_s2_q;
+  sum_t          [        ModeLevels-1:0]                                       low_s2_q;
+  sum_t          [        ModeLevels-1:0]                                       high_s2_q;
+  level_set_t    [        ModeLevels-1:0]                                       share_q;
+  sum_t          [        ModeLevels-1:0]                                       offset_s2;
+  logic          [        ModeLevels-1:0][        LevelBits-1:0]                offsets_q;
 
   // Cache
-  logic          [         DieCount-1:0][     LevelEntries-1:0]                cache_valid_q;
-  logic          [         DieCount-1:0][     LevelEntries-1:0][LevelBits-1:0] cache_offset_q;
-  logic          [       ModeLevels-1:0]                                       cache_sel_valid;
-  logic          [       ModeLevels-1:0][        LevelBits-1:0]                cache_sel_offset;
-  level_set_t                                                                  needed_s3;
-  logic          [     LevelEntries-1:0]                                       update_entry;
-  logic          [     LevelEntries-1:0][        LevelBits-1:0]                update_offset;
+  logic          [          DieCount-1:0][     LevelEntries-1:0]                cache_valid_q;
+  logic          [          DieCount-1:0][     LevelEntries-1:0][LevelBits-1:0] cache_offset_q;
+  logic          [        ModeLevels-1:0]                                       cache_sel_valid;
+  logic          [        ModeLevels-1:0][        LevelBits-1:0]                cache_sel_offset;
+  level_set_t                                                                   needed_s3;
+  logic          [      LevelEntries-1:0]                                       update_entry;
+  logic          [      LevelEntries-1:0][        LevelBits-1:0]                update_offset;
 
   // Jobs
-  logic                                                                        job_valid_q;
-  rrs_job_kind_e                                                               job_kind_q;
-  logic                                                                        job_skip_q;
-  logic                                                                        job_last_q;
-  logic          [TemplateIndexBits-1:0]                                       job_start_q;
-  logic          [    ModeLevelBits-1:0]                                       job_named_q;
-  level_set_t                                                                  job_cover_q;
-  level_set_t                                                                  pending_q;
-  logic                                                                        read_due_q;
-  logic                                                                        job_fire;
-  logic                                                                        job_next;
-  level_set_t                                                                  next_source;
-  logic                                                                        next_read;
-  logic          [    ModeLevelBits-1:0]                                       next_named;
-  logic          [    ModeLevelBits-1:0]                                       next_owner;
-  level_set_t                                                                  next_rest;
-  rrs_job_kind_e                                                               next_kind;
-  logic                                                                        next_skip;
-  logic                                                                        next_last;
-  logic          [TemplateIndexBits-1:0]                                       next_start;
-  level_set_t                                                                  next_cover;
+  logic                                                                         job_valid_q;
+  rrs_job_kind_e                                                                job_kind_q;
+  logic                                                                         job_skip_q;
+  logic                                                                         job_last_q;
+  logic          [ TemplateIndexBits-1:0]                                       job_start_q;
+  logic          [     ModeLevelBits-1:0]                                       job_named_q;
+  level_set_t                                                                   job_cover_q;
+  level_set_t                                                                   pending_q;
+  logic                                                                         read_due_q;
+  logic                                                                         job_fire;
+  logic                                                                         job_next;
+  level_set_t                                                                   next_source;
+  logic                                                                         next_read;
+  logic          [     ModeLevelBits-1:0]                                       next_named;
+  logic          [     ModeLevelBits-1:0]                                       next_owner;
+  level_set_t    [(1<<ModeLevelBits)-1:0]                                       share_padded;
+  logic          [(1<<ModeLevelBits)-1:0][TemplateIndexBits-1:0]                change_padded;
+  level_set_t                                                                   next_rest;
+  rrs_job_kind_e                                                                next_kind;
+  logic                                                                         next_skip;
+  logic                                                                         next_last;
+  logic          [ TemplateIndexBits-1:0]                                       next_start;
+  level_set_t                                                                   next_cover;
 
   // ---------------------------------------------------------------------------
   // Operation
@@ -386,7 +388,15 @@ module ryg_rrs_levels
     end
   end
 
-  assign next_cover = share_q[next_named];
+  // Both tables are padded to a power of two, so every index is in range
+  always_comb begin
+    share_padded                  = '0;
+    share_padded[ModeLevels-1:0]  = share_q;
+    change_padded                 = '0;
+    change_padded[ModeLevels-1:0] = level_change_q;
+  end
+
+  assign next_cover = share_padded[next_named];
   assign next_rest  = next_source & ~next_cover;
 
   // The template's DIN_OFFSET names the lowest level that points at it,
@@ -405,7 +415,7 @@ module ryg_rrs_levels
       next_kind  = JobLevel;
       next_skip  = 1'b0;
       next_last  = !next_read && (next_rest == '0);
-      next_start = level_change_q[next_named];
+      next_start = change_padded[next_named];
     end else if (next_read) begin
       next_kind  = JobRead;
       next_skip  = 1'b0;
