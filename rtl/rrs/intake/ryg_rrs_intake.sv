@@ -84,7 +84,6 @@ module ryg_rrs_intake
   // Declarations
   // ---------------------------------------------------------------------------
   // Free list
-  logic                               run_q;
   logic            [    CtxCount-1:0] busy_q;
   logic                               req_fire;
   logic            [     CtxBits-1:0] alloc_ctx;
@@ -155,7 +154,9 @@ module ryg_rrs_intake
   // Free list
   // ---------------------------------------------------------------------------
   assign free_mask = ~busy_q;
-  assign req_ready = run_q && (free_mask != '0) && !sched_intake_hold;
+  // The synchronized reset is a flop, so ready can rise in the first cycle
+  // after reset and a waiting request is taken at once
+  assign req_ready = rst_n && (free_mask != '0) && !sched_intake_hold;
   assign req_fire  = req_valid && req_ready;
 
   // Lowest free context
@@ -171,15 +172,6 @@ module ryg_rrs_intake
   assign alloc_mask   = req_fire ? (CtxCount'(1) << alloc_ctx) : '0;
   assign cmp_fire     = out_valid_q && cmp_ready;
   assign release_mask = cmp_fire ? (CtxCount'(1) << out_ctx_q) : '0;
-
-  // Ready leaves reset one cycle after the unit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_q <= 1'b0;
-    end else begin
-      run_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

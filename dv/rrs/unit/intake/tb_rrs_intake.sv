@@ -241,7 +241,7 @@ module tb_rrs_intake;
     cmp_fire = cmp_valid && cmp_ready;
 
     // Ready
-    ready_expected = (cycles_since_reset > 0) && (in_flight < CtxCount) && !sched_intake_hold;
+    ready_expected = (in_flight < CtxCount) && !sched_intake_hold;
     if (req_ready != ready_expected)
       fail($sformatf(
            "ready %0d with %0d in flight, hold %0d", req_ready, in_flight, sched_intake_hold));
@@ -822,8 +822,8 @@ module tb_rrs_intake;
     req_valid = 1'b1;
     req_desc  = make_req(1, 24, 2, 6, 0, 2, 1);
     apply_reset(3);
-    expect_true(!req_ready && !cmp_valid, "outputs active right after reset");
-    step();
+    settle();
+    expect_true(!cmp_valid, "completion presented right after reset");
     expect_true(req_ready, "not ready in the first cycle after reset");
     mark = started_total;
     step();
