@@ -60,6 +60,19 @@ struct ReadEvent {
   uint32_t column = 0;
   int level_index = 0;
   int offset = 0;
+  // Applied offset of every level, and the sensed levels of a page type
+  // (mode -1 for a read of the single sense level)
+  std::array<int, 26> offsets{};
+  int mode = -1;
+  uint16_t level_mask = 0;
+};
+
+// Levels of a mode that an array read of a row senses. A cell reads the
+// parity of the sensed levels below its threshold voltage, so one rule covers
+// every page of a multi-level wordline.
+struct PageSpec {
+  int mode = 0;
+  uint16_t level_mask = 0;
 };
 
 struct FeatureEvent {
@@ -87,6 +100,22 @@ class Die {
   // Holds the ready/busy line at busy; the die itself still takes commands
   void set_rb_stuck(bool stuck) { rb_stuck_ = stuck; }
   void forget_pages() { pages_.clear(); }
+
+  // Page types by row; rows without one sense the single sense level
+  void set_row_page(uint32_t row, const PageSpec& spec) { row_pages_[row] = spec; }
+  // The next array reads end with the fail bit in the status byte
+  void fail_next_reads(int reads) { fail_reads_ = reads; }
+  // Off, a command cycle while busy is ignored without an error
+  void set_busy_errors(bool on) { busy_errors_ = on; }
+  uint64_t ignored_cycles() const { return ignored_cycles_; }
+  uint64_t status_reads() const { return status_reads_; }
+  bool busy() const { return busy_ != 0; }
+  // The next DOUT returns the status byte
+  bool output_status() const { return output_status_; }
+  uint32_t register_row() const { return register_row_; }
+  uint32_t output_column() const { return static_cast<uint32_t>(register_first_beat_) * 8; }
+  // Bits of a page as written, before any sense noise or level offset
+  std::vector<uint64_t> written_page(uint32_t row, int first_beat, int beats);
 
   // Bus cycles from the PHY
   void command(uint8_t byte);
@@ -117,10 +146,23 @@ class Die {
     std::map<uint32_t, CellScript> scripts;
     std::map<int, int> senses;
   };
-  enum class Sequence { kIdle, kReadAddress, kReadReady, kFeatureAddress, kFeatureData };
+  enum class Sequence {
+    kIdle,
+    kReadAddress,
+    kReadReady,
+    kFeatureAddress,
+    kFeatureData,
+    kStatusAddress,
+    kColumnAddress
+  };
 
   Page& page(uint32_t row);
+  Page& page_of_mode(int mode, uint32_t row);
   int sense_mode() const;
+  void busy_command(const char* what, uint8_t byte);
+  void confirm_column();
+  void set_feature_levels();
+  uint64_t sense_levels(Page& page, int beat);
   void error(const std::string& message);
   uint64_t sense_beat(Page& page, int beat, double threshold_mv, int offset, int sense_number);
 
@@ -153,6 +195,20 @@ class Die {
   double register_threshold_ = 0.0;
   int register_sense_ = 0;
   int last_read_ = -1;
+
+  // Page-type reads, status and column data-out
+  std::map<uint32_t, PageSpec> row_pages_;
+  bool register_multi_ = false;
+  PageSpec register_spec_;
+  std::array<double, 15> register_levels_mv_{};
+  uint64_t register_noise_seed_ = 0;
+  uint64_t array_reads_ = 0;
+  int fail_reads_ = 0;
+  bool register_fail_ = false;
+  bool busy_errors_ = true;
+  uint64_t ignored_cycles_ = 0;
+  uint64_t status_reads_ = 0;
+  bool output_status_ = false;
 };
 
 class DieArray {

@@ -101,6 +101,9 @@ void PhyModel::accept(uint32_t entry) {
       burst.entry = static_cast<int>(entries.size()) - 1;
       burst.beats_asked = beats_total_;
       burst.read = die.last_read();
+      burst.status = die.output_status();
+      burst.row = die.register_row();
+      burst.column = die.output_column();
       bursts.push_back(burst);
       active_fault_ = static_cast<int>(bursts.size()) - 1 == fault_burst_ ? fault_
                                                                            : LengthFault::kNone;

@@ -47,6 +47,9 @@ struct PhyBurst {
   uint64_t fault_cycle = 0;  // transfer of the beat that breaks the length rule
   bool complete = false;  // ended with its last beat
   bool flushed = false;
+  bool status = false;    // a status read of the die
+  uint32_t row = 0;       // page register of a data burst
+  uint32_t column = 0;
 };
 
 enum class LengthFault { kNone, kEarly, kLate };

@@ -72,6 +72,13 @@ VendorProfile VendorProfile::load(const std::string& path) {
       else if (key == "read_confirm") profile.read_confirm = static_cast<uint8_t>(number);
       else if (key == "t_read") profile.t_read = static_cast<int>(number);
       else if (key == "t_feat") profile.t_feat = static_cast<int>(number);
+      else if (key == "status_cmd") profile.status_cmd = static_cast<uint8_t>(number);
+      else if (key == "status_row_cmd") profile.status_row_cmd = static_cast<uint8_t>(number);
+      else if (key == "column_cmd") profile.column_cmd = static_cast<uint8_t>(number);
+      else if (key == "column_confirm") profile.column_confirm = static_cast<uint8_t>(number);
+      else if (key == "status_ready") profile.status_ready = static_cast<uint8_t>(number);
+      else if (key == "status_fail") profile.status_fail = static_cast<uint8_t>(number);
+      else if (key == "levels_per_feature") profile.levels_per_feature = static_cast<int>(number);
       else throw TestAbort(where + ": unknown key " + key);
     }
   }
@@ -82,7 +89,13 @@ VendorProfile VendorProfile::load(const std::string& path) {
       profile.offset_param > 3 || profile.min_offset > profile.max_offset)
     throw TestAbort(path + ": inconsistent offset field");
   if (profile.feature_addr_base + 25 > 0xFF) throw TestAbort(path + ": feature addresses overflow");
+  if (profile.levels_per_feature < 1 || profile.levels_per_feature > 4)
+    throw TestAbort(path + ": levels_per_feature must be 1 to 4");
   return profile;
+}
+
+uint8_t VendorProfile::feature_addr(int mode, int level) const {
+  return static_cast<uint8_t>(feature_addr_base + level_base(mode) + level / levels_per_feature);
 }
 
 // ----------------------------------------------------------------------------

@@ -33,6 +33,15 @@ struct VendorProfile {
   int t_feat = 8;
   double millivolts_per_code = 10.0;
 
+  // Status reads, column data-out and features of several levels
+  uint8_t status_cmd = 0x70;
+  uint8_t status_row_cmd = 0x78;
+  uint8_t column_cmd = 0x06;
+  uint8_t column_confirm = 0xE0;
+  uint8_t status_ready = 0x40;
+  uint8_t status_fail = 0x01;
+  int levels_per_feature = 1;
+
   // Reads "key value" lines; throws TestAbort on any line it cannot parse
   static VendorProfile load(const std::string& path);
 
@@ -40,6 +49,13 @@ struct VendorProfile {
   // Decodes an offset byte; false when the constant bits do not match
   bool decode(uint8_t byte, int& offset) const;
   uint8_t mask() const { return static_cast<uint8_t>(((1u << field_width) - 1u) << bit_pos); }
+
+  // Feature address of level l of a mode, and the parameter that holds it.
+  // One level a feature keeps the feature at base plus the level index.
+  uint8_t feature_addr(int mode, int level) const;
+  int feature_param(int level) const {
+    return levels_per_feature == 1 ? offset_param : level % levels_per_feature;
+  }
 };
 
 // ----------------------------------------------------------------------------
