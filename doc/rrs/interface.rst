@@ -483,12 +483,17 @@ Code  Kind         Emitted PHY entry
 ===== ============ =========================================================
 
 A template runs from its first entry up to its END and wraps past entry 127.
+A template without an END stops after 128 entries. A DIN_OFFSET or DIN_LEVEL
+that names a level at or above the mode's level count emits a zero byte.
 The named level of a level-change template is the lowest level of the mode
 whose ``change_start`` points at the template, whether or not that level
 needs the change. A level-change template must write
 exactly the levels of the mode whose ``change_start`` points at it, each
 through DIN_OFFSET or DIN_LEVEL. A vendor whose feature holds several levels
-therefore points all of them at one template.
+therefore points all of them at one template. The read flow polls instead of
+waiting on ready/busy, so a level-change template must end with a WAIT that
+covers the die's feature-set busy time, and every level's ``min_offset`` must
+not exceed its ``max_offset``.
 
 A page-type entry gives a mode in bits 1:0 and a level mask in bits 30:16,
 bit ``16 + l`` for level ``l`` of the mode. Mask bits at or above the mode's
@@ -520,6 +525,9 @@ once with INVALID, and runs nothing, when:
 * hard_limit is 0 and soft_enable is clear;
 * soft_enable is set and the request's LLR table has soft step 0.
 
+An INVALID completion carries attempts 0, the step ``h`` of section 5.2,
+soft_started 0 and info 0.
+
 5.2 Latched values
 ------------------
 
@@ -543,6 +551,11 @@ attempt:
 * otherwise the soft attempt when soft_enable is set, or SOFT_RANGE when the request
   latched an out-of-range soft attempt;
 * otherwise UNCORRECTABLE.
+
+A SOFT_RANGE or UNCORRECTABLE completion after hard attempts carries
+attempts equal to hard_limit, the step of the last hard attempt and the info
+of the failing verdict. A soft pass completes OK with soft_started set and
+writes no HISTORY.
 
 A request with hard_limit 0 makes its soft attempt first, or completes with
 SOFT_RANGE at once when it latched an out-of-range soft attempt. A soft
