@@ -741,8 +741,8 @@ When WATCHDOG is not zero, the walker counts the cycles in which an entry is
 presented and not accepted, or a DOUT is outstanding with no beat arriving.
 The count restarts on every accepted entry and every beat. WATCHDOG must
 exceed the longest WAIT of the templates. When the count reaches WATCHDOG,
-the request that owns the presented entry, or the outstanding burst,
-completes with PHY_TIMEOUT. A PHY timeout, a length error and a status fail
+the request that owns the outstanding burst completes with PHY_TIMEOUT, or,
+when no DOUT is outstanding, the request that owns the presented entry. A PHY timeout, a length error and a status fail
 each flush the PHY, make the die unknown and set IRQ_STATUS.PHY_ERROR. An
 error on a poll of a die that has no owner (a die of unknown state) ends
 every request waiting to read that die with the error's status. A poll or

@@ -79,6 +79,10 @@ void ChannelChecker::on_flush(const PhyModel& phy) {
     cause = static_cast<int>(RYG_RRS_PHY_ENTRY_TARGET(presented_entry_));
   if (burst_open_ && phy.in_dout() && *cycle_ - burst_activity_ >= kStallCycles)
     cause = template_die_;
+  // A poll or data-out template that ended without its DOUT ends its owner
+  if (cause < 0 && !presented_ && !burst_open_ &&
+      (template_ == Template::kPoll || template_ == Template::kDataOut))
+    cause = template_die_;
 
   if (template_ != Template::kNone) lose_die(template_die_, cause == template_die_);
   if (cause >= 0 && cause != template_die_) lose_die(cause, true);
