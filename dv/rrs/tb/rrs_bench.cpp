@@ -59,6 +59,7 @@ class ScoreboardPort {
     board_.on_completion(cycle, completion);
   }
   void abort(uint64_t cycle) { board_.on_abort(cycle); }
+  void abort_flush(uint64_t cycle) { board_.on_abort_flush(cycle); }
   void reset(uint64_t cycle) { board_.on_reset(cycle); }
   void history_read(uint64_t cycle, int group, int value) {
     board_.on_history_read(cycle, group, value);
@@ -75,6 +76,7 @@ class ScoreboardPort {
   void verdict(uint64_t, int, bool, uint16_t) {}
   void completion(uint64_t, const RrsCompletion&) {}
   void abort(uint64_t) {}
+  void abort_flush(uint64_t) {}
   void reset(uint64_t) {}
   void history_read(uint64_t, int, int) {}
   void tolerate(uint32_t) {}
@@ -444,17 +446,19 @@ void RrsBench::tick() {
 
   // Monitors of this cycle
   if (!in_reset_) {
-    channel.on_presented(phy_cmd_valid, phy_cmd_entry);
     if (phy_flush) {
       if (trace) std::printf("trace %llu flush\n", static_cast<unsigned long long>(cycle));
       if (abort_window_ && !abort_flush_seen_) {
         abort_flush_seen_ = true;
         channel.on_abort(abort_cycle_);
+        scoreboard_->abort_flush(cycle);
       }
       channel.on_flush(phy);
       last_flush_ = cycle;
       flush_seen_ = true;
     }
+    // After the flush, which takes the entry presented up to this cycle
+    channel.on_presented(phy_cmd_valid, phy_cmd_entry);
     if (abort_window_ && !abort_flush_seen_ && abort_busy_ && cycle > abort_cycle_ + kFlushDelay) {
       abort_flush_seen_ = true;
       errors.add("abort", format("cycle %llu: no flush within %llu cycles of CMD.ABORT",

@@ -5,6 +5,8 @@
 
 #include "rrs_channel.h"
 
+#include <algorithm>
+
 #include "ryg_rrs_regs.h"
 
 namespace tb::rrs {
@@ -71,16 +73,31 @@ void ChannelChecker::check_flush_due() {
   }
 }
 
+// An idle PHY refused the presented entry in each of the last kStallCycles
+// cycles, so the entry, not a burst or an error, stalled the channel
+bool ChannelChecker::refused_throughout(const PhyModel& phy) const {
+  const auto& refused = phy.refused_cycles;
+  if (refused.size() < kStallCycles || *cycle_ < kStallCycles) return false;
+  const uint64_t first = *cycle_ - kStallCycles;
+  const auto from = std::lower_bound(refused.begin(), refused.end(), first);
+  const auto to = std::lower_bound(refused.begin(), refused.end(), *cycle_);
+  return to - from == static_cast<std::ptrdiff_t>(kStallCycles);
+}
+
 void ChannelChecker::on_flush(const PhyModel& phy) {
+  // A length error or status fail already ended its owner, so the flush
+  // only cuts the operation in progress
+  const bool error_flush = flush_due_;
   flush_due_ = false;
   // A stalled entry or burst names the die whose owner the watchdog ends
   int cause = -1;
-  if (presented_ && *cycle_ - presented_since_ >= kStallCycles)
+  if (!error_flush && presented_ && *cycle_ - presented_since_ >= kStallCycles &&
+      refused_throughout(phy))
     cause = static_cast<int>(RYG_RRS_PHY_ENTRY_TARGET(presented_entry_));
-  if (burst_open_ && phy.in_dout() && *cycle_ - burst_activity_ >= kStallCycles)
+  if (!error_flush && burst_open_ && phy.in_dout() && *cycle_ - burst_activity_ >= kStallCycles)
     cause = template_die_;
   // A poll or data-out template that ended without its DOUT ends its owner
-  if (cause < 0 && !presented_ && !burst_open_ &&
+  if (!error_flush && cause < 0 && !presented_ && !burst_open_ &&
       (template_ == Template::kPoll || template_ == Template::kDataOut))
     cause = template_die_;
 

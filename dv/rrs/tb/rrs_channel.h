@@ -69,6 +69,7 @@ class ChannelChecker {
   void violation(int die, const std::string& message);
   void start_read_op(int die, const char* what);
   void lose_die(int die, bool owner_ends);
+  bool refused_throughout(const PhyModel& phy) const;
 
   const uint64_t* cycle_;
   ErrorLog* errors_;

@@ -22,6 +22,9 @@ constexpr uint64_t kAbortWindow = 16;
 // Abort to idle, after which no beat of an older delivery can appear
 constexpr uint64_t kAbortIdle = 32;
 
+// CMD.ABORT to its flush, when no flush is seen
+constexpr uint64_t kAbortFlush = 8;
+
 // Where the verdict timer starts and stops is not visible at the ports
 constexpr uint64_t kTimerSlack = 4;
 
@@ -85,6 +88,13 @@ struct RrsScoreboard::Tracked {
   int delivery_tag = -1;
   bool delivery_paired = false;
   uint64_t delivery_end = 0;
+
+  // Latest matched verdict, and the info the request held before it
+  uint64_t verdict_cycle = 0;
+  bool verdict_seen = false;
+  uint16_t info_before = 0;
+  // Infos that a verdict meeting CMD.ABORT may leave in the completion
+  std::vector<uint16_t> abort_infos;
 };
 
 struct RrsScoreboard::DataOut {
@@ -254,6 +264,22 @@ void RrsScoreboard::on_array_read(uint64_t cycle, int die, uint32_t row,
   if (die < 0 || die >= kDies) {
     error(cycle, format("array read on die %d", die));
     return;
+  }
+
+  // Between CMD.ABORT and its flush the PHY may still accept the confirm of
+  // an aborted request's array read, which then belongs to no request
+  if (in_abort_flush(cycle)) {
+    for (auto& request : requests_) {
+      if (!request->aborted || request->request.die != die || request->request.row != row)
+        continue;
+      bool reading = die_owner_[die] == request->id;
+      for (const Option& option : request->options)
+        reading |= option.predictor.phase() == RequestPredictor::Phase::kRead;
+      if (!reading) continue;
+      ++count_abort_reads_;
+      if (die_owner_[die] == request->id) die_owner_[die] = 0;
+      return;
+    }
   }
 
   // Owned die: only a repeat of the owner's read after a flush is allowed,
@@ -696,6 +722,18 @@ bool RrsScoreboard::apply_verdicts() {
       }
     }
     if (!waiting) {
+      // A verdict from CMD.ABORT to its flush for a request that waited for
+      // it frees its tag, and the ABORTED completion may carry its info
+      const bool meets_abort = owner != nullptr && owner->aborted && !owner->cut &&
+                               !reservation.cut && owner->delivery_tag == verdict.tag &&
+                               verdict.cycle >= owner->abort_cycle &&
+                               owner->abort_cycle == last_abort_ && in_abort_flush(verdict.cycle);
+      if (meets_abort) {
+        bool verdict_due = false;
+        for (const Option& option : owner->options)
+          verdict_due |= option.predictor.phase() == RequestPredictor::Phase::kVerdict;
+        if (verdict_due) owner->abort_infos.push_back(verdict.info);
+      }
       ++count_late_;
       continue;
     }
@@ -711,6 +749,11 @@ void RrsScoreboard::verdict_matched(uint64_t cycle, Tracked& request, const Verd
   const uint64_t delay = verdict.cycle - delivery_end;
   const bool in_time = timeout == 0 || delay <= timeout + kTimerSlack;
   const bool timed_out = timeout != 0 && delay + kTimerSlack >= timeout;
+
+  request.verdict_cycle = cycle;
+  request.verdict_seen = true;
+  request.info_before =
+      request.options.empty() ? 0 : request.options.front().predictor.last_info();
 
   std::vector<Option> next;
   HistoryWrite history;
@@ -835,9 +878,13 @@ bool RrsScoreboard::completion_fits(const Tracked& request, uint64_t cycle,
     }
 
     if (allowed) {
+      // A verdict meeting CMD.ABORT may or may not have set the info field
+      const bool abort_info = completion.status == kStatusAborted && request.aborted &&
+                              std::find(request.abort_infos.begin(), request.abort_infos.end(),
+                                        completion.info) != request.abort_infos.end();
       for (RrsCompletion state : states) {
         state.status = completion.status;
-        if (any_info) state.info = completion.info;
+        if (any_info || abort_info) state.info = completion.info;
         if (completion == state) return true;
       }
     }
@@ -911,13 +958,29 @@ void RrsScoreboard::on_abort(uint64_t cycle) {
   last_cycle_ = cycle;
   pump(false);
   abort_seen_ = true;
+  abort_flushed_ = false;
   last_abort_ = cycle;
   for (auto& request : requests_) {
     if (request->aborted) continue;
     request->aborted = true;
     request->abort_cycle = cycle;
+    // A verdict in the abort's cycle was matched before the abort was seen
+    if (request->verdict_seen && request->verdict_cycle >= cycle)
+      request->abort_infos.push_back(request->info_before);
   }
   pump(false);
+}
+
+void RrsScoreboard::on_abort_flush(uint64_t cycle) {
+  last_cycle_ = cycle;
+  if (!abort_seen_ || abort_flushed_) return;
+  abort_flushed_ = true;
+  abort_flush_ = cycle;
+}
+
+bool RrsScoreboard::in_abort_flush(uint64_t cycle) const {
+  if (!abort_seen_ || cycle < last_abort_) return false;
+  return abort_flushed_ ? cycle <= abort_flush_ : cycle <= last_abort_ + kAbortFlush;
 }
 
 void RrsScoreboard::on_reset(uint64_t cycle) {
@@ -941,6 +1004,8 @@ void RrsScoreboard::on_reset(uint64_t cycle) {
   reserved_.clear();
   die_owner_ = {};
   abort_seen_ = false;
+  abort_flushed_ = false;
+  abort_flush_ = 0;
   last_abort_ = 0;
 }
 

@@ -42,6 +42,8 @@ class RrsScoreboard {
   void on_verdict(uint64_t cycle, int tag, bool pass, uint16_t info);
   void on_completion(uint64_t cycle, const RrsCompletion& completion);
   void on_abort(uint64_t cycle);
+  // The flush of the latest CMD.ABORT
+  void on_abort_flush(uint64_t cycle);
   void on_reset(uint64_t cycle);
 
   // HISTORY read back through APB, checked against the predicted entry
@@ -68,6 +70,7 @@ class RrsScoreboard {
   uint64_t aborted_deliveries() const { return count_aborted_deliveries_; }
   uint64_t verdicts_matched() const { return count_matched_; }
   uint64_t verdicts_late() const { return count_late_; }
+  uint64_t abort_reads() const { return count_abort_reads_; }
   uint64_t verdicts_stray() const { return count_stray_; }
   uint64_t soft_attempts() const { return count_soft_; }
   uint64_t history_writes() const { return count_history_writes_; }
@@ -103,6 +106,7 @@ class RrsScoreboard {
                        std::string& why) const;
   void retire(Tracked& request);
   std::string describe(const Tracked& request) const;
+  bool in_abort_flush(uint64_t cycle) const;
   bool read_matches(const Option& option, const RrsRequest& request, uint32_t row,
                     const std::array<int, kLevelEntries>& applied) const;
   void check_shared_levels(uint64_t cycle, int die, const Tracked& request, const Option& option,
@@ -133,6 +137,8 @@ class RrsScoreboard {
   uint64_t last_cycle_ = 0;
   uint64_t last_abort_ = 0;
   bool abort_seen_ = false;
+  bool abort_flushed_ = false;
+  uint64_t abort_flush_ = 0;
 
   uint64_t count_requests_ = 0;
   uint64_t count_completions_ = 0;
@@ -142,6 +148,7 @@ class RrsScoreboard {
   uint64_t count_aborted_deliveries_ = 0;
   uint64_t count_matched_ = 0;
   uint64_t count_late_ = 0;
+  uint64_t count_abort_reads_ = 0;
   uint64_t count_stray_ = 0;
   uint64_t count_soft_ = 0;
   uint64_t count_history_writes_ = 0;
