@@ -802,8 +802,14 @@ cycle.
 ========================================= ===================================
 Requests                                  Outcome
 ========================================= ===================================
-Verdict and CMD.ABORT                     The request completes ABORTED, the
-                                          verdict frees its tag
+Verdict and CMD.ABORT, or a verdict       The request completes ABORTED, the
+before the abort's flush                  verdict frees its tag, and the info
+                                          field holds that verdict's info or
+                                          the one before (order free)
+Poll beat between CMD.ABORT and its       A ready status makes the die known
+flush
+Entry accepted between CMD.ABORT and its  It belongs to no request, and the
+flush                                     die is unknown after the flush
 Hardware HISTORY update and an APB write  The hardware update is kept
 to the same entry
 TRACKED, RETRY or HISTORY write and the   The read uses the old value
