@@ -69,9 +69,9 @@ include $(RRS_UNIT_FRAGMENTS)
 -include dv/formal/formal.mk
 -include dv/mutants/mutants.mk
 -include dv/coverage/coverage.mk
--include dv/rrs/model/model.mk
--include dv/rrs/tb/rrs_top.mk
--include dv/rrs/murphi/model.mk
+include dv/rrs/model/model.mk
+include dv/rrs/tb/rrs_top.mk
+include dv/rrs/murphi/model.mk
 
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,test-%,$(UNIT_FRAGMENTS))
 RRS_UNIT_TESTS := $(patsubst dv/rrs/unit/%/unit.mk,test-rrs-%,$(RRS_UNIT_FRAGMENTS))

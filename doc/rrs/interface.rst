@@ -762,7 +762,15 @@ again once its die is known:
   its rerun takes a new credit and tag, and the verdict of the cut delivery is
   late;
 * a cut soft read restarts the soft attempt at read 3, keeping its buffer,
-  because its soft state may hold part of the cut read.
+  because its soft state may hold part of the cut read;
+* a cut read gives up its ownership of the die, and the request becomes a
+  candidate again.
+
+An error ends the request it names and no other. When that request has
+already completed (for example with DIE_TIMEOUT from a status beat that came
+just before the watchdog expired), the error only flushes, and a later request
+in the same context is not affected. The first event that ends a request sets
+its status.
 
 9.2 Cut deliveries
 ------------------

@@ -104,6 +104,11 @@ level-change job transfers to the walker. ``sched_levels_invalidate`` makes
 every cache entry of the dies set invalid, and wins over an update in the same
 cycle.
 
+The scheduler registers each die's candidates one cycle before its pick, so
+a pick works from the tables of the cycle before. It picks nothing in a cycle
+that requests a flush, nor in the flush cycle, because the level unit drops
+any operation it holds in the flush cycle.
+
 To flush, the scheduler pulses ``sched_cmd_flush`` together with the
 invalidation of the affected dies. The walker drives ``phy_flush`` in the next
 cycle and repeats it on ``cmd_data_flush``. From the request to the end of the
