@@ -761,8 +761,10 @@ again once its die is known:
 * a cut delivery that sent a beat has ended on the stream (section 9.2), so
   its rerun takes a new credit and tag, and the verdict of the cut delivery is
   late;
-* a cut soft read restarts the soft attempt at read 3, keeping its buffer,
-  because its soft state may hold part of the cut read;
+* a cut soft read whose burst had a beat arrive before the flush cycle
+  restarts the soft attempt at read 3, keeping its buffer, because its soft
+  state may hold part of the cut read, and one cut before its first beat runs
+  its data-out again;
 * a cut read gives up its ownership of the die, and the request becomes a
   candidate again.
 

@@ -3,6 +3,8 @@
 // Cut operations, shared templates and same-cycle commands
 // ============================================================================
 
+#include <memory>
+
 #include "rrs_env.h"
 #include "ryg_rrs_regs.h"
 
@@ -100,114 +102,270 @@ int cut_deliveries(RrsEnv& env) {
   return count;
 }
 
-// Stops the current burst after the beats it has sent and lets a request of
-// another die present its first entry behind it. The watchdog expiry is taken
-// to end the owner of the presented entry, not the owner of the burst.
-void cut_by_other_die(RrsEnv& env, const RrsRequest& other, int extra_beats) {
-  const int burst = static_cast<int>(env.bench.phy.bursts.size()) - 1;
-  env.bench.phy.stall_burst(burst, env.bench.phy.burst_beats_sent() + extra_beats);
-  env.submit(other);
-  env.run_until([&]() { return accepted(env, other); }, 2000, "acceptance of the other request");
-  const uint64_t flushes = env.bench.phy.flush_cycles.size();
-  bool other_presented = false;
-  env.run_until(
-      [&]() {
-        if (env.bench.phy_cmd_valid &&
-            static_cast<int>(RYG_RRS_PHY_ENTRY_TARGET(env.bench.phy_cmd_entry)) == other.die)
-          other_presented = true;
-        return env.bench.phy.flush_cycles.size() > flushes;
-      },
-      20000, "the watchdog flush");
-  env.expect(other_presented,
-             format("no entry of die %d was presented before the watchdog flush", other.die));
+// Data-out of a mode cut down to what the die takes. The die leaves its status
+// output only at E0h after 06h and five address cycles, so the template is
+// 06h-address-E0h-DOUT, with no WAIT.
+void program_short_data_out(RrsEnv& env, int mode) {
+  const VendorProfile& profile = env.profile;
+  const int start = env.tables.templates_used;
+  int next = start;
+  auto place = [&](unsigned kind, unsigned arg) {
+    env.write(RYG_RRS_TEMPLATE(next), RYG_RRS_TPL(kind, arg));
+    ++next;
+  };
+  place(RYG_RRS_TPL_CMD, profile.column_cmd);
+  place(RYG_RRS_TPL_ADDR_COL, 0);
+  place(RYG_RRS_TPL_ADDR_COL, 1);
+  for (unsigned byte = 0; byte < 3; ++byte) place(RYG_RRS_TPL_ADDR_ROW, byte);
+  place(RYG_RRS_TPL_CMD, profile.column_confirm);
+  place(RYG_RRS_TPL_DOUT, 0);
+  place(RYG_RRS_TPL_END, 0);
+  const uint32_t word = env.tables.mode_word[static_cast<size_t>(mode)];
+  env.write(RYG_RRS_MODE(mode), (word & ~0x7F00u) | RYG_RRS_MODE_DOUT_START(start));
+}
+
+// Cycles from a status DOUT to its beat while the failing poll is placed
+constexpr int kLateStatus = 64;
+
+// Places the poll of die 1 that shows ready and fail between the ready poll of
+// die 0 that makes A's data-out due and that data-out. Die 1 is held busy
+// after its read. Once armed, the next status DOUT of die 0 lets die 1 go, and
+// the status beats of that poll and of the next one come kLateStatus cycles
+// after their DOUT, so die 1's poll is taken while die 0's beat waits, and A's
+// data-out while die 1's beat waits. Data bursts keep one cycle of latency.
+struct FailPoll {
+  bool armed = false;
+  bool open = false;
+  bool closed = false;
+  size_t flushes = 0;
+};
+
+std::shared_ptr<FailPoll> place_fail_poll(RrsEnv& env) {
+  auto placed = std::make_shared<FailPoll>();
+  env.bench.monitors.push_back([&env, placed]() {
+    RrsBench& bench = env.bench;
+    const uint32_t entry = bench.phy_cmd_entry;
+    const bool status_dout = bench.phy_cmd_valid &&
+                             RYG_RRS_PHY_ENTRY_KIND(entry) == RYG_RRS_PHY_DOUT &&
+                             RYG_RRS_PHY_ENTRY_ARG(entry) == 1;
+    if (placed->armed && !placed->open && status_dout && RYG_RRS_PHY_ENTRY_TARGET(entry) == 0) {
+      placed->open = true;
+      placed->flushes = bench.phy.flush_cycles.size();
+      bench.dies[1].set_rb_stuck(false);
+    }
+    if (!placed->open || placed->closed) return;
+    if (bench.phy.flush_cycles.size() > placed->flushes) {
+      placed->closed = true;
+      bench.phy.dout_latency = 1;
+      return;
+    }
+    bench.phy.dout_latency = status_dout ? kLateStatus : 1;
+  });
+  return placed;
+}
+
+// Die 1's status beat that showed ready and fail, the flush after it, and
+// A's data-out entries on die 0 around them
+struct FailTiming {
+  uint64_t fail_beat = 0;
+  uint64_t flush = 0;
+  uint64_t first_entry = 0;  // first entry of die 0 after the status beat
+  int entries_before_flush = 0;
+  uint64_t dout = 0;         // data DOUT of die 0 between the two, 0 when none
+};
+
+FailTiming fail_timing(RrsEnv& env) {
+  FailTiming timing;
+  const uint8_t ready = env.profile.status_ready;
+  const uint8_t fail = env.profile.status_fail;
+  for (const auto& burst : env.bench.phy.bursts) {
+    if (burst.target != 1 || !burst.status || burst.beats.empty()) continue;
+    const uint8_t status = static_cast<uint8_t>(burst.beats[0]);
+    if ((status & ready) == ready && (status & fail) != 0) {
+      timing.fail_beat = burst.last_cycle;
+      break;
+    }
+  }
+  if (timing.fail_beat == 0) return timing;
+  for (uint64_t flush : env.bench.phy.flush_cycles)
+    if (flush >= timing.fail_beat) {
+      timing.flush = flush;
+      break;
+    }
+  for (const auto& entry : env.bench.phy.entries) {
+    if (entry.target != 0 || entry.cycle <= timing.fail_beat) continue;
+    if (timing.flush != 0 && entry.cycle >= timing.flush) break;
+    if (timing.first_entry == 0) timing.first_entry = entry.cycle;
+    ++timing.entries_before_flush;
+    if (entry.kind == static_cast<int>(RYG_RRS_PHY_DOUT) && entry.arg != 1)
+      timing.dout = entry.cycle;
+  }
+  return timing;
+}
+
+std::string describe(const FailTiming& timing) {
+  const std::string dout =
+      timing.dout != 0
+          ? format("its data DOUT at %llu", static_cast<unsigned long long>(timing.dout))
+          : std::string("no data DOUT of die 0 before the flush");
+  return format("status beat of die 1 at cycle %llu, flush at %llu, %d entries of die 0 from "
+                "cycle %llu before the flush, %s",
+                static_cast<unsigned long long>(timing.fail_beat),
+                static_cast<unsigned long long>(timing.flush), timing.entries_before_flush,
+                static_cast<unsigned long long>(timing.first_entry), dout.c_str());
+}
+
+// Verdicts as the decoder stand-in sends them, by cycle and tag
+struct VerdictLog : std::vector<std::pair<uint64_t, int>> {
+  std::function<void(uint64_t, int, bool, uint16_t)> chained;
+  void restore(RrsEnv& env) { env.bench.decoder.on_verdict = chained; }
+};
+
+std::shared_ptr<VerdictLog> record_verdicts(RrsEnv& env) {
+  auto log = std::make_shared<VerdictLog>();
+  log->chained = env.bench.decoder.on_verdict;
+  env.bench.decoder.on_verdict = [log](uint64_t at, int tag, bool pass, uint16_t info) {
+    log->emplace_back(at, tag);
+    if (log->chained) log->chained(at, tag, pass, info);
+  };
+  return log;
+}
+
+// Common setup of S1 and S2: first polls after the read is done, die 1 never
+// timed out while it is held, and the short data-out of SLC
+void fail_poll_setup(RrsEnv& env, Setup& setup) {
+  setup.die_last = 1;
+  setup.poll_limit = 0;
+  env.start(setup);
+  env.configure(setup);
+  env.write(RYG_RRS_POLL_DELAY, static_cast<uint32_t>(env.profile.t_read + 16));
+  program_short_data_out(env, 0);
+  env.bench.tolerate(status_bit(RYG_RRS_ST_STATUS_FAIL));
+}
+
+// Runs until die 1 has read, then holds it busy
+void hold_other_die(RrsEnv& env, const RrsRequest& other) {
+  env.run_until([&]() { return !reads_of(env, 1, other.row).empty(); }, 200000,
+                "the array read of die 1");
+  env.bench.dies[1].set_rb_stuck(true);
 }
 
 // ----------------------------------------------------------------------------
-// S1: a delivery cut by another die's error reruns with a new credit and tag
+// S1: a delivery cut by another die's status fail reruns with a new credit
+// and tag
 // ----------------------------------------------------------------------------
 TestRegistration s1("s1_cut_delivery_new_life", [](RrsEnv& env) {
   Setup setup;
   setup.slots = 1;
-  setup.die_last = 1;
-  setup.watchdog = 200;
-  env.start(setup);
-  env.configure(setup);
-  env.bench.tolerate(status_bit(RYG_RRS_ST_PHY_TIMEOUT));
+  fail_poll_setup(env, setup);
 
   const RrsRequest first = env.request(0, kPtSlc, 320, 1);
   const RrsRequest other = env.request(1, kPtSlc, 32, 1);
+  env.bench.dies[1].fail_next_reads(1);
+  const auto placed = place_fail_poll(env);
+  const auto verdicts = record_verdicts(env);
   env.submit(first);
-  env.run_until(
-      [&]() {
-        return env.bench.decoder.delivery_open() && env.bench.phy.in_dout() &&
-               env.bench.phy.bursts.back().target == 0 && env.bench.phy.burst_beats_sent() >= 60;
-      },
-      200000, "60 beats of the hard delivery");
-  check_credits(env, "in the delivery");
-  cut_by_other_die(env, other, 2);
+  env.submit(other);
+  hold_other_die(env, other);
+
+  // The next poll of die 0 is the ready poll of A's read
+  env.run_until([&]() { return !reads_of(env, 0, first.row).empty(); }, 200000,
+                "the array read of die 0");
+  placed->armed = true;
+  env.run_until([&]() { return placed->closed; }, 20000, "the flush of die 1's status fail");
   check_credits(env, "after the flush");
+  const FailTiming timing = fail_timing(env);
 
   drain_counting_credits(env);
+  env.bench.monitors.pop_back();
+  verdicts->restore(env);
   env.expect_completion(first, kOk, 1);
-  env.expect_completion(other, RYG_RRS_ST_PHY_TIMEOUT, 0);
+  env.expect_completion(other, RYG_RRS_ST_STATUS_FAIL, 1);
+  expect_irq(env, RYG_RRS_IRQ_PHY_ERROR, "PHY_ERROR");
 
-  // One cut delivery, then the rerun on another tag
+  // A's first delivery ends with the closing beat, whose zero LLRs the
+  // decoder stand-in checks
   const auto& deliveries = env.bench.decoder.deliveries;
-  env.expect(deliveries.size() == 2, format("%zu deliveries, expected 2", deliveries.size()));
-  env.expect(cut_deliveries(env) == 1, format("%d cut deliveries, expected 1", cut_deliveries(env)));
-  if (deliveries.size() >= 2) {
-    env.expect(deliveries[0].aborted, "the delivery of the cut data-out has no closing beat");
+  const bool cut = !deliveries.empty() && deliveries[0].aborted;
+  env.expect(cut, format("the flush did not cut A's delivery after a beat: %s",
+                         describe(timing).c_str()));
+  if (cut) {
     env.expect(!deliveries[0].beats.empty() && deliveries[0].beats.size() < 320,
                format("cut delivery sent %zu data beats", deliveries[0].beats.size()));
-    env.expect(!deliveries[1].aborted && deliveries[1].beats.size() == 320,
-               format("rerun sent %zu beats%s", deliveries[1].beats.size(),
-                      deliveries[1].aborted ? ", cut" : ""));
-    env.expect(deliveries[1].tag != deliveries[0].tag,
-               format("rerun reuses tag %d of the cut delivery", deliveries[0].tag));
+    env.expect(deliveries.size() == 2, format("%zu deliveries, expected 2", deliveries.size()));
+    env.expect(cut_deliveries(env) == 1,
+               format("%d cut deliveries, expected 1", cut_deliveries(env)));
+
+    // Rerun on a new credit, which the decoder stand-in counts, and a new
+    // tag: another one, or the same once the late verdict has freed it
+    if (deliveries.size() >= 2) {
+      const Delivery& rerun = deliveries[1];
+      env.expect(!rerun.aborted && rerun.beats.size() == 320,
+                 format("rerun sent %zu beats%s", rerun.beats.size(),
+                        rerun.aborted ? ", cut" : ""));
+      bool freed = false;
+      for (const auto& verdict : *verdicts)
+        freed = freed || (verdict.second == deliveries[0].tag &&
+                          verdict.first > deliveries[0].last_cycle &&
+                          verdict.first < rerun.first_cycle);
+      env.expect(rerun.tag != deliveries[0].tag || freed,
+                 format("rerun takes tag %d of the cut delivery before its verdict",
+                        deliveries[0].tag));
+    }
+
+    // The verdict of the cut delivery is late
+    env.expect(env.read(RYG_RRS_CNT_STRAY_VERDICTS) == 1,
+               "the verdict of the cut delivery was not counted as late");
+    expect_irq(env, RYG_RRS_IRQ_STRAY, "STRAY");
+    env.expect(env.read(RYG_RRS_CNT_DELIVERIES) == 2, "CNT_DELIVERIES is not 2");
   }
-  env.expect(env.read(RYG_RRS_CNT_STRAY_VERDICTS) == 1,
-             "the verdict of the cut delivery was not counted as late");
-  env.expect(env.read(RYG_RRS_CNT_DELIVERIES) == 2, "CNT_DELIVERIES is not 2");
   expect_all_returned(env);
 });
 
 // ----------------------------------------------------------------------------
-// S2: a soft update read cut by another die restarts the soft attempt
+// S2: a soft update read cut by another die's status fail restarts the soft
+// attempt
 // ----------------------------------------------------------------------------
 TestRegistration s2("s2_cut_soft_read_restarts", [](RrsEnv& env) {
   Setup setup;
-  setup.die_last = 1;
-  setup.watchdog = 200;
-  env.start(setup);
-  env.configure(setup);
-  env.bench.tolerate(status_bit(RYG_RRS_ST_PHY_TIMEOUT));
+  fail_poll_setup(env, setup);
 
   // Hard attempt fails, soft attempt passes
   const RrsRequest request = env.request(0, kPtSlc, 160, 1, true);
   const RrsRequest other = env.request(1, kPtSlc, 32, 1);
+  env.bench.dies[1].fail_next_reads(1);
+  const auto placed = place_fail_poll(env);
   env.submit(request, {false, true});
+  env.submit(other);
+  hold_other_die(env, other);
 
-  // Third data-out of die 0 is soft read k = 2
-  env.run_until(
-      [&]() {
-        return data_bursts(env, 0).size() == 3 && env.bench.phy.in_dout() &&
-               env.bench.phy.bursts.back().target == 0 && !env.bench.phy.bursts.back().status &&
-               env.bench.phy.burst_beats_sent() >= 50;
-      },
-      400000, "50 beats of soft read k = 2");
+  // Third array read of the row is soft read k = 2, whose ready poll is next
+  env.run_until([&]() { return reads_of(env, 0, request.row).size() == 3; }, 400000,
+                "soft read k = 2");
   const size_t reads_before = reads_of(env, 0, request.row).size();
-  cut_by_other_die(env, other, 0);
-  const size_t cut_burst = data_bursts(env, 0).size();
+  const size_t bursts_before = data_bursts(env, 0).size();
+  placed->armed = true;
+  env.run_until([&]() { return placed->closed; }, 20000, "the flush of die 1's status fail");
+  const FailTiming timing = fail_timing(env);
 
   drain_counting_credits(env);
+  env.bench.monitors.pop_back();
   const RrsCompletion* got = env.expect_completion(request, kOk, 1);
   if (got) env.expect(got->soft_started, "completion without soft_started");
-  env.expect_completion(other, RYG_RRS_ST_PHY_TIMEOUT, 0);
+  env.expect_completion(other, RYG_RRS_ST_STATUS_FAIL, 1);
+  expect_irq(env, RYG_RRS_IRQ_PHY_ERROR, "PHY_ERROR");
+
+  // The flush cut the data-out of soft read k = 2 after some beats
+  const auto bursts = data_bursts(env, 0);
+  const PhyBurst* cut_burst = bursts.size() > bursts_before ? bursts[bursts_before] : nullptr;
+  const bool cut = cut_burst != nullptr && cut_burst->flushed && !cut_burst->complete &&
+                   !cut_burst->beats.empty() && cut_burst->beats.size() < 160;
+  env.expect(cut, format("the flush did not cut soft read k = 2 after a beat: %s",
+                         describe(timing).c_str()));
 
   // Seven soft data-outs after the cut, the last one delivering
-  const auto bursts = data_bursts(env, 0);
   size_t after = 0;
-  for (size_t index = cut_burst; index < bursts.size(); ++index)
+  for (size_t index = bursts_before; index < bursts.size(); ++index)
     after += bursts[index]->complete ? 1 : 0;
   env.expect(after == 7, format("%zu soft data-outs after the cut, expected 7", after));
 
@@ -224,6 +382,7 @@ TestRegistration s2("s2_cut_soft_read_restarts", [](RrsEnv& env) {
                                            index - reads_before, applied, expected));
   }
   env.expect(env.bench.decoder.deliveries.size() == 2, "expected a hard and a soft delivery");
+  env.expect(cut_deliveries(env) == 0, "a delivery was cut");
   expect_all_returned(env);
 });
 
