@@ -210,3 +210,232 @@ The findings and their coverage are listed below.
      - medium
      - Stated as a programming rule for the level table's limits.
      - Not covered by a test, because the block does not check it.
+
+3. Read-retry sequencer
+=======================
+
+3.1 Result
+----------
+
+The plan of the read-retry sequencer was reviewed before its design work by a
+reviewer who had only the requirements, the plan and the RLS's PHY and
+command-table sections. The reviewer found sound a 4-bit soft state per cell,
+regions that match the RLS's for monotonic cells, and a centre-bit LLR that
+needs neither polarity nor the page's level count. The soft buffer keeps one
+beat per cycle with two-beat words, the verdict-to-retry path takes about 10
+cycles with the tables in flops, abort reaches idle within 32 cycles, and
+credits taken at the data-out let four dies sense with two consumer slots.
+
+3.2 Findings
+------------
+
+The findings and their coverage are listed below. The tests are top-level runs
+of ``make test-rrs-top`` unless a unit test is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Abort 200 cycles after die 0's array read. The next request on die 0
+       writes its level changes and array read to a die still sensing, which
+       ignores them, and its data-out returns the aborted request's row. The
+       same after a DIE_TIMEOUT, a PHY error, a flush that cut a template, and
+       a reset. RESTORE skipped invalid cache entries.
+     - high
+     - A die of unknown state gets status polls only until ready, then a full
+       level write. RESTORE polls first and writes every level that is invalid
+       or not zero.
+     - ``r1_unknown_die_after_abort``, ``r1_unknown_die_after_error``,
+       ``restore_after_abort``, ``reset_mid_delivery``.
+   * - R2
+     - Two level-change templates per read. A younger request writes level 1,
+       then an older one's failing verdict arrives and it takes the die, writes
+       both levels and reads. The younger one then skips level 1 and reads at
+       the other's offset.
+     - high
+     - A die is owned from the first entry of a read to the last beat of its
+       data-out, and the cache is compared when the owner is picked.
+     - ``r2_two_contexts_one_die`` with the applied offsets of every read
+       checked, and the ownership checker of the testbench on every run.
+   * - R3
+     - One soft buffer. A younger request holds it between soft reads while an
+       older one needs a buffer, is the oldest waiting request, cannot start,
+       and the holder is never picked again. Two dies deadlock the same way on
+       two buffers.
+     - high
+     - A request waiting for a buffer is not a candidate, a buffer holder goes
+       first on its die, and a buffer is taken when the first soft read is
+       picked.
+     - ``r3_soft_buffer_deadlock``, ``both_buffers_taken``, the protocol model
+       of ``make model``.
+   * - R4
+     - A data-out cut by a flush before its DOUT took a second credit on
+       restart, an abort in that window leaked a credit, a reset of the block
+       alone left the consumer with a half-filled slot, and a late verdict
+       completed the next request in the same context.
+     - high
+     - One delivery life: credit and tag taken at the data-out and kept across
+       restarts, the credit returned when no beat was sent, a closing aborted
+       beat otherwise, tags reserved until their verdict, credits only from
+       grants, and ``llr_link_up`` low in reset.
+     - ``r4_credit_tag_life``, ``late_verdict``, ``reset_mid_delivery``.
+   * - R5
+     - Soft reads at the clamps (min -64, max +63, centre +60, step 6). Reads
+       4 to 6 all clamp to +63, so cells of regions 4 to 6 look like region 7
+       and get the strongest LLR.
+     - medium
+     - The soft centre is clamped so the seven offsets are distinct and inside
+       the range, SOFT_RANGE ends a request whose range is too narrow, and a
+       cell that differs on both sides is noisy and gets LLR 0.
+     - ``r5_soft_clamps_noisy``, ``soft_range``, ``test-rrs-levels``,
+       ``test-rrs-soft``.
+   * - R6
+     - Two requests of one group on two dies. One passes at step 1 and writes
+       the history while the other runs, so the other skips step 1.
+     - low
+     - The history step is latched when a request is accepted.
+     - ``r6_history_latched``, ``test-rrs-intake``.
+   * - R7
+     - An LLR table entry of -32,768 negated in 16 bits stays -32,768 and
+       flips sign.
+     - low
+     - Negation saturates.
+     - ``r7_llr_saturation``, ``test-rrs-regs``.
+
+3.3 Review of the specification
+-------------------------------
+
+The specification departs from the plan in a few places: one channel
+operation is in progress at a time, a read's level changes and array read go
+out back to back, restore runs per die and mode, and a flush makes the die of
+a cut operation unknown. It was reviewed in the same way by a reviewer with
+only the requirements, the plan and the specification, and the protocol models
+of ``make model`` were run against it. The findings below changed the
+specification. The reviewer recomputed the budgets and found them sound: about
+9 cycles from a DOUT's last beat to the next template, about 9 from a failing
+verdict to the retry, 16 at most from an abort to idle with the flush at its
+8-cycle limit, and the soft buffer's port fully used at one read and one
+write per two-beat word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A healthy delivery of die 0 is cut after its first beat by the flush
+       of die 1's status fail, and reruns under its old credit and tag while
+       the consumer still holds them, so the count exceeds the slots.
+     - high
+     - A cut delivery that sent a beat ends on the stream, and its rerun
+       takes a new credit and tag. The cut delivery's verdict is late.
+     - Protocol model (``CUT_DELIVERY_RENEWS``). ``s1_cut_delivery_new_life``
+       fails as a known issue, because the die model cannot be cut after a
+       beat.
+   * - S2
+     - A soft update read cut after some beats reruns, and its beats update
+       the soft state twice.
+     - high
+     - A soft read cut after a beat restarts the soft attempt at read 3.
+     - Protocol model (``CUT_SOFT_RESTARTS``), ``s2_cut_soft_read_restarts``
+       (known issue, as S1).
+   * - S3
+     - The credit of a delivery whose first beats arrive between CMD.ABORT
+       and its flush goes back to the count while its beats still go out.
+     - high
+     - A beat sent is judged at the flush cycle, and such a delivery keeps
+       its tag and its credit stays with the consumer.
+     - ``s3_abort_window_credit`` (two seeds), ``random_stream_abort``.
+   * - S4
+     - A poll's DOUT is flushed before its status beat, the die stays known
+       and owned, and no timer runs, so the request hangs.
+     - high
+     - A poll or data-out is in progress until its burst ends, and a flush
+       makes its die unknown.
+     - ``s4_flushed_poll``.
+   * - S5
+     - A poll of a die of unknown state has an error, nobody owns the die,
+       and the poll repeats forever.
+     - high
+     - Such an error ends every request waiting for the die.
+     - ``s5_unknown_die_poll_error``, ``random_stream_errors`` (known issue:
+       the design does not follow the rule yet).
+   * - S6
+     - Two levels share a template with DIN_OFFSET. A read that changes only
+       the higher level names it, and DIN_OFFSET writes its offset into the
+       lower level's byte.
+     - high
+     - The named level is the lowest level pointing at the template.
+     - ``s6_named_level_shared_template``, ``test-rrs-levels``.
+   * - S7
+     - An unprogrammed poll or data-out template has no DOUT, so no burst
+       comes and the channel stops.
+     - high
+     - Such a template ends its request with PHY_TIMEOUT at once.
+     - ``s7_template_without_dout``, ``test-rrs-cmd``.
+   * - S8
+     - An owned die becomes unknown and its next poll shows ready and fail.
+       The rules for owned and unknown dies disagree.
+     - medium
+     - A ready-and-fail poll of an owned die ends the owner with STATUS_FAIL.
+     - ``s8_ready_fail_unknown_owned`` (known issue).
+   * - S9
+     - A delivery with a length error could send one beat more than the
+       codeword, overrunning the consumer's slot.
+     - medium
+     - The closing beat takes the place of the beat that broke the rule.
+     - ``s9_length_error_closing_beat``, ``phy_length_early``,
+       ``phy_length_late``.
+   * - S10
+     - Tables written during a soft attempt can make two soft reads equal.
+     - medium
+     - A read takes the tables as they are when it is picked, and the
+       specification says so.
+     - ``random_stream_table_writes``.
+   * - S11
+     - An LLR table write just before a delivery's DOUT has no defined
+       outcome.
+     - medium
+     - The scaled values follow a write within two cycles, and a write
+       within three cycles of the DOUT may or may not reach it.
+     - ``test-rrs-regs``, ``random_stream_table_writes``.
+   * - S12
+     - hard_limit 0 with soft enabled still made a hard read first.
+     - medium
+     - The soft attempt comes first, or SOFT_RANGE at once.
+     - ``s12_hard_limit_zero_soft``.
+   * - S13
+     - CMD.ABORT in the cycle a request transfers had no outcome.
+     - medium
+     - The request is accepted and completes ABORTED.
+     - ``s13_abort_meets_request`` (known issue).
+   * - S14
+     - A level-change template ending in a WAIT longer than WATCHDOG ends a
+       healthy request with PHY_TIMEOUT.
+     - low
+     - WATCHDOG must exceed the longest WAIT, a programming rule.
+     - Not covered by a test, because the block does not check it.
+   * - M1
+     - A PHY error reaches the scheduler after its request has completed with
+       DIE_TIMEOUT and a new request took the context, which is then ended.
+     - high
+     - An error ends only the request it names. The first event that ends a
+       request sets its status.
+     - Protocol model.
+   * - M2
+     - A pick in the cycle that requests a flush, or in the flush cycle,
+       issues an operation that the level unit drops, and the scheduler waits
+       forever.
+     - high
+     - No pick in a flush-request or flush cycle.
+     - Pipeline model (``FLUSH_STALLS_PICK``), ``random_stream_abort``.
