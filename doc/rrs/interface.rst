@@ -839,8 +839,10 @@ accepted in the same cycle                request may run with the old or
                                           software must not write a locked
                                           register while it presents
                                           requests
-CMD.RESTORE and a request in the same     The request is accepted and
-cycle                                     completes, then the restore runs
+CMD.RESTORE and a request accepted in    The request is accepted and
+the same cycle or in the three cycles     completes, then the restore runs.
+before, before STATUS.BUSY shows it       A RESTORE written once BUSY shows
+                                          the request gets PSLVERR
 IRQ_STATUS write-one and its event        The bit stays set
 CMD.CLEAR_COUNTERS and a count event      The event is lost
 First beat of a delivery arriving       The delivery has sent a beat, ends

@@ -177,11 +177,15 @@ TestRegistration restore("restore_after_abort", [](RrsEnv& env) {
   env.submit(request);
   env.run_until([&]() { return env.bench.find_request(request.tag) != nullptr; }, 2000,
                 "acceptance");
+  // A request shows in STATUS.BUSY a few cycles after its acceptance, and a
+  // restore written before that waits for it, so the refusal is checked once
+  // BUSY is seen
   const uint64_t accepted = env.bench.find_request(request.tag)->accepted;
+  env.run_until([&]() { return (env.status() & RYG_RRS_STATUS_BUSY) != 0; }, 64, "STATUS.BUSY");
   const bool refused = env.bench.write(RYG_RRS_CMD, RYG_RRS_CMD_RESTORE);
   const uint32_t busy = env.status();
-  env.expect(refused, format("RESTORE written at cycle %llu, after the request's acceptance at "
-                             "cycle %llu, was accepted, STATUS %08X",
+  env.expect(refused, format("RESTORE written at cycle %llu with STATUS.BUSY set, after the "
+                             "request's acceptance at cycle %llu, was accepted, STATUS %08X",
                              static_cast<unsigned long long>(env.bench.cycle),
                              static_cast<unsigned long long>(accepted), busy));
   env.drain();

@@ -891,6 +891,7 @@ TestRegistration s10("s10_restore_waits", [](RrsEnv& env) {
   env.submit(busy);
   env.run_until([&]() { return env.bench.find_request(busy.tag) != nullptr; }, 2000,
                 "acceptance");
+  env.run_until([&]() { return (env.status() & RYG_RRS_STATUS_BUSY) != 0; }, 64, "STATUS.BUSY");
   refused = env.bench.write(RYG_RRS_CMD, RYG_RRS_CMD_RESTORE);
   env.expect(refused, "RESTORE written with STATUS.BUSY set got no PSLVERR");
   env.drain();

@@ -156,6 +156,7 @@ module ryg_rrs_sched
   logic                                        abort_window;
   logic                                        abort_done;
   logic                                        restore_busy;
+  logic                                        restore_active;
   logic                                        restore_polling;
   logic        [    DieBits-1:0]               restore_die;
   logic                                        restore_issue;
@@ -374,7 +375,7 @@ module ryg_rrs_sched
 
     // PHY errors end the owner of the die, or with no owner every request
     // waiting for the die, whose poll failed
-    if (!restore_busy) begin
+    if (!restore_active) begin
       for (int d = 0; d < DieCount; d++) begin
         if (error_die[d] && owner_valid[d]) begin
           end_mask[owner_ctx[d]]   = 1'b1;
@@ -475,7 +476,7 @@ module ryg_rrs_sched
       settle_fire || (|expire) || flush_q;
 
   assign pick_enable = !op_busy_q && !stale_q && !stale_d && !aborting_q &&
-      (!restore_busy || restore_polling);
+      (!restore_active || restore_polling);
 
   assign pick_view = views[pick_ctx];
   assign pick_req = reqs[pick_ctx];
@@ -603,6 +604,7 @@ module ryg_rrs_sched
       .abort_window       (abort_window),
       .abort_done         (abort_done),
       .restore_busy       (restore_busy),
+      .restore_active     (restore_active),
       .restore_polling    (restore_polling),
       .restore_die        (restore_die),
       .restore_issue      (restore_issue),

@@ -37,6 +37,7 @@ module ryg_rrs_sched_ctrl
 
     // Restore
     output logic                     restore_busy,
+    output logic                     restore_active,
     output logic                     restore_polling,
     output logic       [DieBits-1:0] restore_die,
     output logic                     restore_issue,
@@ -50,8 +51,11 @@ module ryg_rrs_sched_ctrl
     RestoreDie  = 3'd1,
     RestorePoll = 3'd2,
     RestoreMode = 3'd3,
-    RestoreOp   = 3'd4
+    RestoreOp   = 3'd4,
+    RestoreWait = 3'd5
   } restore_state_e;
+
+  localparam logic [2:0] RestoreStartDelay = 3'd4;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -70,6 +74,8 @@ module ryg_rrs_sched_ctrl
   logic                           restore_failed_q;
   logic                           restore_failed_d;
   logic                           restore_next;
+  logic           [          2:0] restore_wait_q;
+  logic           [          2:0] restore_wait_d;
 
   // ---------------------------------------------------------------------------
   // Abort
@@ -118,6 +124,7 @@ module ryg_rrs_sched_ctrl
 
   always_comb begin
     restore_d        = restore_q;
+    restore_wait_d   = restore_wait_q;
     restore_die_d    = restore_die_q;
     restore_left_d   = restore_left_q;
     restore_failed_d = restore_failed_q;
@@ -125,11 +132,23 @@ module ryg_rrs_sched_ctrl
     restore_end      = 1'b0;
 
     unique case (restore_q)
+      // A request accepted in the cycle of the CMD.RESTORE access starts two
+      // cycles later, so the restore holds the port and lets such requests
+      // start and complete before it takes the dies.
       RestoreIdle: begin
-        if (regs_sched_restore && !busy) begin
-          restore_d        = RestoreDie;
-          restore_die_d    = '0;
+        if (regs_sched_restore && !aborting_q) begin
+          restore_d        = RestoreWait;
+          restore_wait_d   = RestoreStartDelay;
           restore_failed_d = 1'b0;
+        end
+      end
+
+      RestoreWait: begin
+        if (restore_wait_q != '0) begin
+          restore_wait_d = restore_wait_q - 1'b1;
+        end else if (!work_busy) begin
+          restore_d     = RestoreDie;
+          restore_die_d = '0;
         end
       end
 
@@ -188,11 +207,13 @@ module ryg_rrs_sched_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restore_q        <= RestoreIdle;
+      restore_wait_q   <= '0;
       restore_die_q    <= '0;
       restore_left_q   <= '0;
       restore_failed_q <= 1'b0;
     end else begin
       restore_q        <= restore_d;
+      restore_wait_q   <= restore_wait_d;
       restore_die_q    <= restore_die_d;
       restore_left_q   <= restore_left_d;
       restore_failed_q <= restore_failed_d;
@@ -200,6 +221,7 @@ module ryg_rrs_sched_ctrl
   end
 
   assign restore_busy    = (restore_q != RestoreIdle);
+  assign restore_active  = restore_busy && (restore_q != RestoreWait);
   assign restore_polling = (restore_q == RestorePoll);
   assign restore_die     = restore_die_q;
   assign restore_failed  = restore_failed_q;
