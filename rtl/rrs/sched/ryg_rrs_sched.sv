@@ -155,21 +155,25 @@ module ryg_rrs_sched
   logic                                        aborting_q;
   logic                                        abort_window;
   logic                                        abort_done;
-  logic                                        restore_busy;
-  logic                                        restore_active;
-  logic                                        restore_polling;
-  logic        [    DieBits-1:0]               restore_die;
-  logic                                        restore_issue;
-  cell_mode_e                                  restore_mode;
-  logic                                        restore_end;
-  logic                                        restore_failed;
+  // The soft read order, padded to a power of two so every position indexes it
+  localparam logic [(1<<SoftIndexBits)-1:0][SoftIndexBits-1:0] SoftOrderPadded = {
+    SoftIndexBits'(0), SoftOrder
+  };
+  logic                        restore_busy;
+  logic                        restore_active;
+  logic                        restore_polling;
+  logic        [  DieBits-1:0] restore_die;
+  logic                        restore_issue;
+  cell_mode_e                  restore_mode;
+  logic                        restore_end;
+  logic                        restore_failed;
 
   // Events
-  rrs_events_t                                 events_d;
-  rrs_events_t                                 events_q;
-  logic                                        history_write_q;
-  logic        [  GroupBits-1:0]               history_group_q;
-  logic        [   StepBits-1:0]               history_step_q;
+  rrs_events_t                 events_d;
+  rrs_events_t                 events_q;
+  logic                        history_write_q;
+  logic        [GroupBits-1:0] history_group_q;
+  logic        [ StepBits-1:0] history_step_q;
 
   // ---------------------------------------------------------------------------
   // Context table, deliveries and arbitration
@@ -495,7 +499,7 @@ module ryg_rrs_sched
     op_d.level_mask = pick_req.level_mask;
     op_d.group      = pick_req.group;
     op_d.soft_read  = pick_view.soft_next;
-    op_d.soft_index = SoftOrder[pick_view.soft_pos];
+    op_d.soft_index = SoftOrderPadded[pick_view.soft_pos];
     op_d.soft_step  = pick_req.soft_step;
     op_d.llr_table  = pick_req.llr_table;
     op_d.step       = pick_view.soft_next ? pick_req.history_step : pick_view.next_step;
