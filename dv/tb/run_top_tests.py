@@ -125,12 +125,28 @@ def main():
     known_failed = sum(1 for listed, passed, _ in outcomes if not passed and listed)
     fixed = sum(1 for listed, passed, _ in outcomes if passed and listed)
     passed = sum(1 for _, ok, _ in outcomes if ok)
-    stalls = max((f.get("stall_cycles", 0) for _, _, f in outcomes), default=0)
-    gap = max((f.get("last_beat_to_next_level", 0) for _, _, f in outcomes), default=0)
+    reported = {name for _, _, f in outcomes for name in f}
+
+    def largest(name):
+        return max((f.get(name, 0) for _, _, f in outcomes), default=0)
+
+    def total(name):
+        return sum(f.get(name, 0) for _, _, f in outcomes)
+
     print(f"top tests: {len(outcomes)} run, {passed} passed, {failed} failed, "
           f"{known_failed} known issues, {fixed} fixed")
-    print(f"largest stall count {stalls} (target 0), largest last-beat-to-next-level gap "
-          f"{gap} cycles (target 16)")
+    print(f"largest stall count {largest('stall_cycles')} (target 0)")
+    if "last_beat_to_next_level" in reported:
+        print(f"largest last-beat-to-next-level gap {largest('last_beat_to_next_level')} cycles "
+              f"(target 16)")
+    if "channel_gap" in reported:
+        print(f"largest channel gap {largest('channel_gap')} cycles over "
+              f"{total('gaps_measured')} measured gaps (target 16)")
+    if "verdict_to_retry" in reported:
+        print(f"largest failing verdict to retry {largest('verdict_to_retry')} cycles over "
+              f"{total('retries_measured')} measured retries (target 16)")
+    if "ready_low" in reported:
+        print(f"cycles with phy_data_ready low outside reset {total('ready_low')} (target 0)")
 
     # Worst figures over every run, abort-to-idle from every abort figure
     aborts = [value for _, _, f in outcomes for name, value in f.items()
@@ -142,7 +158,8 @@ def main():
               f"(target 32)")
     else:
         print("worst abort to idle: no run reported it")
-    print(f"worst bisecting last-beat-to-next-level gap {bisect} cycles (no target)")
+    if "bisect_last_beat_to_next_level" in reported:
+        print(f"worst bisecting last-beat-to-next-level gap {bisect} cycles (no target)")
     return 1 if failed else 0
 
 

@@ -660,7 +660,7 @@ void RrsBench::finish() { scoreboard_->finish(); }
 void RrsBench::tolerate(uint32_t status_mask) { scoreboard_->tolerate(status_mask); }
 
 void RrsBench::print_figures() const {
-  std::printf("figure last_beat_to_next_level %llu\n",
+  std::printf("figure channel_gap %llu\n",
               static_cast<unsigned long long>(figures.largest_gap));
   std::printf("figure gaps_measured %llu\n",
               static_cast<unsigned long long>(figures.gaps_measured));

@@ -159,21 +159,23 @@ module ryg_rrs_sched
   localparam logic [(1<<SoftIndexBits)-1:0][SoftIndexBits-1:0] SoftOrderPadded = {
     SoftIndexBits'(0), SoftOrder
   };
-  logic                        restore_busy;
-  logic                        restore_active;
-  logic                        restore_polling;
-  logic        [  DieBits-1:0] restore_die;
-  logic                        restore_issue;
-  cell_mode_e                  restore_mode;
-  logic                        restore_end;
-  logic                        restore_failed;
+  logic                         verdict_valid_q;
+  rrs_verdict_t                 verdict_q;
+  logic                         restore_busy;
+  logic                         restore_active;
+  logic                         restore_polling;
+  logic         [  DieBits-1:0] restore_die;
+  logic                         restore_issue;
+  cell_mode_e                   restore_mode;
+  logic                         restore_end;
+  logic                         restore_failed;
 
   // Events
-  rrs_events_t                 events_d;
-  rrs_events_t                 events_q;
-  logic                        history_write_q;
-  logic        [GroupBits-1:0] history_group_q;
-  logic        [ StepBits-1:0] history_step_q;
+  rrs_events_t                  events_d;
+  rrs_events_t                  events_q;
+  logic                         history_write_q;
+  logic         [GroupBits-1:0] history_group_q;
+  logic         [ StepBits-1:0] history_step_q;
 
   // ---------------------------------------------------------------------------
   // Context table, deliveries and arbitration
@@ -214,10 +216,10 @@ module ryg_rrs_sched
       .clk             (clk),
       .rst_n           (rst_n),
       .llr_credit      (llr_credit),
-      .vrd_valid       (vrd_valid && vrd_ready),
-      .vrd_tag         (vrd_tag),
-      .vrd_pass        (vrd_pass),
-      .vrd_info        (vrd_info),
+      .vrd_valid       (verdict_valid_q),
+      .vrd_tag         (verdict_q.tag),
+      .vrd_pass        (verdict_q.pass),
+      .vrd_info        (verdict_q.info),
       .views           (views),
       .take_valid      (take_valid),
       .take_ctx        (pick_ctx),
@@ -264,6 +266,23 @@ module ryg_rrs_sched
 
   // Reset is the only time the decoder may not hand over a verdict
   assign vrd_ready = rst_n;
+
+  // Verdict register
+  // The verdict port feeds the tag match and the credit count through a flop,
+  // which keeps the input delay out of the match path. The verdict timer
+  // expires a cycle later to match, so a verdict in the expiry cycle at the
+  // port is still matched.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      verdict_valid_q <= 1'b0;
+      verdict_q       <= '0;
+    end else begin
+      verdict_valid_q <= vrd_valid && vrd_ready;
+      if (vrd_valid && vrd_ready) begin
+        verdict_q <= '{tag: vrd_tag, pass: vrd_pass, info: vrd_info};
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Ownership and waiters
@@ -476,7 +495,7 @@ module ryg_rrs_sched
   // Candidates are registered, so a pick waits one cycle after any event that
   // changes context or die state
   assign stale_d = intake_sched_start_valid || cmd_sched_op_done_valid || data_sched_poll_valid ||
-      data_sched_burst_end_valid || cmd_sched_timeout_valid || vrd_valid || regs_sched_abort ||
+      data_sched_burst_end_valid || cmd_sched_timeout_valid || verdict_valid_q || regs_sched_abort ||
       settle_fire || (|expire) || flush_q;
 
   assign pick_enable = !op_busy_q && !stale_q && !stale_d && !aborting_q &&

@@ -91,7 +91,7 @@ module ryg_rrs_sched_ctx
         timer_d[c] = timer_q[c] - 1'b1;
       end
       expire[c] = (view_q[c].phase == CtxVerdict) && (verdict_timeout != '0) &&
-          (timer_q[c] == VerdictTimerBits'(1)) && !(match_valid && match_ctx == CtxBits'(c));
+          (timer_q[c] == '0) && !(match_valid && match_ctx == CtxBits'(c));
 
       unique case (view_q[c].phase)
         CtxIdle: ;

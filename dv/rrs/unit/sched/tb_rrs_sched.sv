@@ -121,6 +121,7 @@ module tb_rrs_sched;
     bit              waiting;
     int              tag;
     logic [15:0]     info;
+    logic [15:0]     prev_info;
     bit              done;
     rrs_ctx_result_t result;
     int              start_cycle;
@@ -429,8 +430,9 @@ module tb_rrs_sched;
         vrd_info           = v.info;
         last_verdict_cycle = cycle;
         if (v.req >= 0 && reqs[v.req].waiting && reqs[v.req].tag == v.tag) begin
-          reqs[v.req].info    = v.info;
-          reqs[v.req].waiting = 0;
+          reqs[v.req].prev_info = reqs[v.req].info;
+          reqs[v.req].info      = v.info;
+          reqs[v.req].waiting   = 0;
           if (!v.pass) begin
             reqs[v.req].expect_new = 1;
             reqs[v.req].fail_cycle = cycle;
@@ -773,7 +775,11 @@ module tb_rrs_sched;
       fail($sformatf("%s: step %0d", name, reqs[r].result.step));
     end
     if (reqs[r].result.soft_started != reqs[r].soft_seen) fail($sformatf("%s: soft flag", name));
-    if (reqs[r].result.info != reqs[r].info)
+    // A verdict that meets its timeout or an abort at the port may be late or
+    // matched, so either info is accepted there
+    if (reqs[r].result.info != reqs[r].info &&
+        !((reqs[r].result.status inside {RrsVerdictTimeout, RrsAborted}) &&
+          reqs[r].result.info == reqs[r].prev_info))
       fail($sformatf("%s: info %h, expected %h", name, reqs[r].result.info, reqs[r].info));
   endfunction
 
