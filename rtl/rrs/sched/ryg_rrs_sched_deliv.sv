@@ -57,6 +57,10 @@ module ryg_rrs_sched_deliv
   // Declarations
   // ---------------------------------------------------------------------------
   logic [CreditBits-1:0]              credits_q;
+  // Credits of settled deliveries that sent no beat go back to the count a
+  // cycle later, which keeps the end of a request out of the count's path
+  logic [  TagCount-1:0]              credit_back_d;
+  logic [  TagCount-1:0]              credit_back_q;
   logic [  TagCount-1:0]              reserved_q;
   logic [  TagCount-1:0]              beat_q;
   logic [  TagCount-1:0]              ended_q;
@@ -123,13 +127,14 @@ module ryg_rrs_sched_deliv
   // ---------------------------------------------------------------------------
   always_comb begin
     reserved_d = reserved_q;
-    beat_d     = beat_q;
-    ended_d    = ended_q;
-    settle_d   = settle_q;
-    keep_d     = keep_q;
-    owner_d    = owner_q;
-    credit_sum = SumBits'(credits_q) + SumBits'(llr_credit);
-    tag_drop   = '0;
+    beat_d = beat_q;
+    ended_d = ended_q;
+    settle_d = settle_q;
+    keep_d = keep_q;
+    owner_d = owner_q;
+    credit_sum = SumBits'(credits_q) + SumBits'(llr_credit) + SumBits'($countones(credit_back_q));
+    credit_back_d = '0;
+    tag_drop = '0;
 
     // Take
     if (take_valid) begin
@@ -185,8 +190,8 @@ module ryg_rrs_sched_deliv
               tag_drop[owner_q[t]] = 1'b1;
             end
           end else if (!keep_q[t]) begin
-            reserved_d[t] = 1'b0;
-            credit_sum    = credit_sum + 1'b1;
+            reserved_d[t]    = 1'b0;
+            credit_back_d[t] = 1'b1;
           end
         end
       end
@@ -198,16 +203,18 @@ module ryg_rrs_sched_deliv
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credits_q  <= '0;
-      reserved_q <= '0;
-      beat_q     <= '0;
-      ended_q    <= '0;
-      settle_q   <= '0;
-      keep_q     <= '0;
-      owner_q    <= '0;
+      credits_q     <= '0;
+      credit_back_q <= '0;
+      reserved_q    <= '0;
+      beat_q        <= '0;
+      ended_q       <= '0;
+      settle_q      <= '0;
+      keep_q        <= '0;
+      owner_q       <= '0;
     end else begin
       credits_q  <= (credit_sum > SumBits'(CreditSaturate)) ? CreditSaturate :
           credit_sum[CreditBits-1:0];
+      credit_back_q <= credit_back_d;
       reserved_q <= reserved_d;
       beat_q <= beat_d;
       ended_q <= ended_d;
