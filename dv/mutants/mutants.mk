@@ -5,7 +5,8 @@
 
 # Every unit's rows run in continuous integration. A unit test build takes two
 # cores, so four runs at once fill eight.
-MUTANT_UNITS ?= regs seq sweep delta hist fetch llr writer
+MUTANT_UNITS ?= regs seq sweep delta hist fetch llr writer rrs-regs rrs-intake rrs-sched \
+                rrs-levels rrs-cmd rrs-data rrs-soft
 MUTANT_JOBS  ?= 4
 
 .PHONY: mutants
