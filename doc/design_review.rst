@@ -251,8 +251,9 @@ of ``make test-rrs-top`` unless a unit test is named.
      - A die of unknown state gets status polls only until ready, then a full
        level write. RESTORE polls first and writes every level that is invalid
        or not zero.
-     - ``r1_unknown_die_after_abort``, ``r1_unknown_die_after_error``,
-       ``restore_after_abort``, ``reset_mid_delivery``.
+     - ``r1_unknown_die_after_abort``, ``r1_unknown_die_after_reset``,
+       ``s5_unknown_die_poll_error``, ``restore_after_abort``,
+       ``reset_mid_delivery``.
    * - R2
      - Two level-change templates per read. A younger request writes level 1,
        then an older one's failing verdict arrives and it takes the die, writes
@@ -272,7 +273,7 @@ of ``make test-rrs-top`` unless a unit test is named.
      - A request waiting for a buffer is not a candidate, a buffer holder goes
        first on its die, and a buffer is taken when the first soft read is
        picked.
-     - ``r3_soft_buffer_deadlock``, ``both_buffers_taken``, the protocol model
+     - ``r3_soft_buffer_deadlock``, ``soft_buffers_taken``, the protocol model
        of ``make model``.
    * - R4
      - A data-out cut by a flush before its DOUT took a second credit on
@@ -284,7 +285,8 @@ of ``make test-rrs-top`` unless a unit test is named.
        restarts, the credit returned when no beat was sent, a closing aborted
        beat otherwise, tags reserved until their verdict, credits only from
        grants, and ``llr_link_up`` low in reset.
-     - ``r4_credit_tag_life``, ``late_verdict``, ``reset_mid_delivery``.
+     - ``r4_credit_tag_life``, ``verdict_timeout`` (with its late verdict),
+       ``reset_mid_delivery``, ``s3_abort_window_credit``.
    * - R5
      - Soft reads at the clamps (min -64, max +63, centre +60, step 6). Reads
        4 to 6 all clamp to +63, so cells of regions 4 to 6 look like region 7
@@ -293,8 +295,8 @@ of ``make test-rrs-top`` unless a unit test is named.
      - The soft centre is clamped so the seven offsets are distinct and inside
        the range, SOFT_RANGE ends a request whose range is too narrow, and a
        cell that differs on both sides is noisy and gets LLR 0.
-     - ``r5_soft_clamps_noisy``, ``soft_range``, ``test-rrs-levels``,
-       ``test-rrs-soft``.
+     - ``r5_soft_clamps_noisy``, ``soft_range_narrow_level``,
+       ``offsets_at_clamps``, ``test-rrs-levels``, ``test-rrs-soft``.
    * - R6
      - Two requests of one group on two dies. One passes at step 1 and writes
        the history while the other runs, so the other skips step 1.
@@ -368,8 +370,7 @@ write per two-beat word.
        and the poll repeats forever.
      - high
      - Such an error ends every request waiting for the die.
-     - ``s5_unknown_die_poll_error``, ``random_stream_errors`` (known issue:
-       the design does not follow the rule yet).
+     - ``s5_unknown_die_poll_error``, ``random_stream_errors``.
    * - S6
      - Two levels share a template with DIN_OFFSET. A read that changes only
        the higher level names it, and DIN_OFFSET writes its offset into the
@@ -388,7 +389,7 @@ write per two-beat word.
        The rules for owned and unknown dies disagree.
      - medium
      - A ready-and-fail poll of an owned die ends the owner with STATUS_FAIL.
-     - ``s8_ready_fail_unknown_owned`` (known issue).
+     - ``s8_ready_fail_unknown_owned``.
    * - S9
      - A delivery with a length error could send one beat more than the
        codeword, overrunning the consumer's slot.
@@ -418,7 +419,7 @@ write per two-beat word.
      - CMD.ABORT in the cycle a request transfers had no outcome.
      - medium
      - The request is accepted and completes ABORTED.
-     - ``s13_abort_meets_request`` (known issue).
+     - ``s13_abort_meets_request``.
    * - S14
      - A level-change template ending in a WAIT longer than WATCHDOG ends a
        healthy request with PHY_TIMEOUT.
@@ -431,11 +432,14 @@ write per two-beat word.
      - high
      - An error ends only the request it names. The first event that ends a
        request sets its status.
-     - Protocol model.
+     - Protocol model, ``m3_error_after_completion`` (the meeting of the
+       error with the completion; the exact order of the model's trace did
+       not occur in the runs).
    * - M2
      - A pick in the cycle that requests a flush, or in the flush cycle,
        issues an operation that the level unit drops, and the scheduler waits
        forever.
      - high
      - No pick in a flush-request or flush cycle.
-     - Pipeline model (``FLUSH_STALLS_PICK``), ``random_stream_abort``.
+     - Pipeline model (``FLUSH_STALLS_PICK``), ``m4_abort_meets_pick``,
+       ``random_stream_abort``.
