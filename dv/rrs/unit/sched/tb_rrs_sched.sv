@@ -17,6 +17,7 @@ module tb_rrs_sched;
   localparam int unsigned Seed = 32'h5c4e_d001;
   localparam int ReqSlots = 1024;
   localparam int WaitLimit = 6_000;
+  localparam int CycleLimit = 2_000_000;
   localparam int AbortLimit = 32;
   localparam int PickBudget = 5;
   localparam int SenseCycles = 40;
@@ -273,6 +274,17 @@ module tb_rrs_sched;
   // Environment at the falling edge
   // ---------------------------------------------------------------------------
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog
+  // A hung case would otherwise wait in one of the loops that step until an
+  // event, so the whole run is bounded in cycles.
+  always @(posedge clk) begin
+    if (cycle > CycleLimit) begin
+      $display("ERROR cycle %0d: testbench cycle watchdog expired", cycle);
+      $display("FAIL rrs-sched");
+      $fatal(1, "cycle watchdog");
+    end
+  end
 
   always @(negedge clk) begin
     bit flush_seen;
@@ -1461,6 +1473,7 @@ module tb_rrs_sched;
     int b;
     int c;
     int d;
+    int polls;
     reset_all();
     credit_grants = 2;
     regs_cfg.poll_limit = 16'd3;
@@ -1478,16 +1491,93 @@ module tb_rrs_sched;
     start_request(b);
     wait_done(b);
     check_policy(b, "die timeout b");
+    if (regs_cfg.poll_limit == 0) fail("die timeout owned: POLL_LIMIT is zero");
+    if (sched_regs_status.dies_unknown[3]) fail("die timeout owned: die unknown before the read");
     die_stuck[3] = 1;
     c = new_request(3, 1, 0, 0);
     start_request(c);
     wait_done(c);
     check_status(c, RrsDieTimeout, "die timeout owned");
+    if (reqs[c].first_read_cycle < 0) fail("die timeout owned: no read");
+    polls = 0;
+    foreach (op_log_kind[i]) begin
+      if (op_log_kind[i] == OpPoll && op_log_die[i] == 3 &&
+          op_log_cycle[i] > reqs[c].first_read_cycle) begin
+        polls++;
+      end
+    end
+    if (polls != int'(regs_cfg.poll_limit)) begin
+      fail($sformatf("die timeout owned: %0d polls, expected %0d", polls, regs_cfg.poll_limit));
+    end
+    if (!sched_regs_status.dies_unknown[3]) fail("die timeout owned: die known afterwards");
     die_stuck[3] = 0;
     d = new_request(3, 1, 0, 0);
     start_request(d);
     wait_done(d);
     check_policy(d, "die timeout after");
+    wait_idle();
+  endtask
+
+  // A flush makes unknown only the dies of operations in progress: an idle
+  // die and a die whose request waits for its verdict stay known, and their
+  // next reads come without a poll
+  task automatic case_flush_known();
+    int a;
+    int b;
+    int c;
+    int d;
+    int flush_index;
+    int limit;
+    reset_all();
+    credit_grants = 2;
+    a = new_request(0, 1, 0, 0);
+    start_request(a);
+    wait_done(a);
+    check_policy(a, "flush known a");
+    d = new_request(2, 2, 0, 1);
+    reqs[d].verdict_delay = 120;
+    start_request(d);
+    limit = cycle + WaitLimit;
+    while (!reqs[d].waiting && cycle < limit) step(1);
+    if (!reqs[d].waiting) fail("flush known: verdict wait not reached");
+    if (sched_regs_status.dies_unknown[0] || sched_regs_status.dies_unknown[2]) begin
+      fail("flush known: dies unknown before the flush");
+    end
+
+    // PHY error on a poll of die 1
+    die_stuck[1] = 1;
+    b = new_request(1, 1, 0, 0);
+    start_request(b);
+    while (!(env_op_busy && env_op.kind == OpPoll && env_op.die == 1) && cycle < limit) step(1);
+    timeout_die = 1;
+    timeout_ctx = reqs[b].start.ctx;
+    while (count_flush == 0 && cycle < limit) step(1);
+    flush_index = op_log_kind.size();
+    step(4);
+    if (count_flush != 1) fail("flush known: flushes");
+    if (!reqs[d].waiting) fail("flush known: verdict wait left before the flush");
+    if (!sched_regs_status.dies_unknown[1]) fail("flush known: die of the poll known");
+    if (sched_regs_status.dies_unknown[0]) fail("flush known: idle die made unknown");
+    if (sched_regs_status.dies_unknown[2]) fail("flush known: die of a verdict wait made unknown");
+    wait_done(b);
+    check_status(b, RrsPhyTimeout, "flush known b");
+    die_stuck[1] = 0;
+
+    // Next reads of dies 0 and 2
+    c = new_request(0, 1, 0, 0);
+    start_request(c);
+    wait_done(c);
+    wait_done(d);
+    check_policy(c, "flush known c");
+    check_policy(d, "flush known d");
+    for (int die = 0; die <= 2; die += 2) begin
+      for (int i = flush_index; i < op_log_kind.size(); i++) begin
+        if (op_log_die[i] != die) continue;
+        if (op_log_kind[i] == OpPoll) fail($sformatf("flush known: die %0d polled", die));
+        break;
+      end
+    end
+    if (ops_of(OpRead, 0) != 2 || ops_of(OpRead, 2) != 2) fail("flush known: reads");
     wait_idle();
   endtask
 
@@ -1704,7 +1794,8 @@ module tb_rrs_sched;
         "abort_idle",
         "restore",
         "random",
-        "random_abort"
+        "random_abort",
+        "flush_known"
     };
     foreach (names[i]) begin
       if (case_name != "" && case_name != names[i]) continue;
@@ -1728,6 +1819,7 @@ module tb_rrs_sched;
         "poll_error":    case_poll_error();
         "abort_start":   case_abort_start();
         "die_timeout":   case_die_timeout();
+        "flush_known":   case_flush_known();
         "status_fail":   case_status_fail();
         "abort":         for (int phase = 0; phase < 6; phase++) case_abort(phase);
         "abort_idle":    case_abort_idle();
