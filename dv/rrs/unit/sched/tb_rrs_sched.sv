@@ -1425,6 +1425,33 @@ module tb_rrs_sched;
     wait_idle();
   endtask
 
+  // A data-out cut before its first beat keeps credit and tag, and its die
+  // then times out with no flush: the credit goes back to the count
+  task automatic case_cut_timeout();
+    int a;
+    int b;
+    reset_all();
+    credit_grants = 1;
+    b = new_request(1, 1, 0, 0);
+    start_request(b);
+    wait_op(OpRead, reqs[b].start.ctx, 1);
+    die_stuck[1] = 1;
+    a = new_request(0, 1, 0, 0);
+    start_request(a);
+    wait_op(OpDataOut, reqs[a].start.ctx, 1);
+    die_stuck[0] = 1;
+    timeout_die  = 1;
+    timeout_ctx  = reqs[b].start.ctx;
+    wait_done(b);
+    check_status(b, RrsPhyTimeout, "cut timeout b");
+    regs_cfg.poll_limit = 16'd3;
+    wait_done(a);
+    check_status(a, RrsDieTimeout, "cut timeout a");
+    wait_idle();
+    if (sched_regs_status.credits != 4'd1) fail("cut timeout: credit not returned");
+    if (sched_regs_status.tags_reserved != '0) fail("cut timeout: tag kept");
+  endtask
+
   task automatic case_late_verdict();
     int a;
     int b;
@@ -1795,7 +1822,8 @@ module tb_rrs_sched;
         "restore",
         "random",
         "random_abort",
-        "flush_known"
+        "flush_known",
+        "cut_timeout"
     };
     foreach (names[i]) begin
       if (case_name != "" && case_name != names[i]) continue;
@@ -1820,6 +1848,7 @@ module tb_rrs_sched;
         "abort_start":   case_abort_start();
         "die_timeout":   case_die_timeout();
         "flush_known":   case_flush_known();
+        "cut_timeout":   case_cut_timeout();
         "status_fail":   case_status_fail();
         "abort":         for (int phase = 0; phase < 6; phase++) case_abort(phase);
         "abort_idle":    case_abort_idle();
