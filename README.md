@@ -9,6 +9,11 @@ table. Results go to host memory over a 64-bit AXI4 master, and software
 drives the block through an APB4 register file. The block runs on one clock,
 64 MHz on IHP SG13G2.
 
+The repository also holds a second block, usable without the first: the
+read-retry sequencer (RRS), which reads codewords for an LDPC decoder with
+read-retry and soft reads. It shares `rtl/common`, the PHY interface and the
+C++ harness, and has its own section at the end of this file.
+
 ## Block diagram
 
 ```
@@ -172,3 +177,144 @@ Each line gives an open issue and its reason.
   directed tests cover.
 - The gate-level runs use zero delay, and the SRAM models give read data at
   the clock edge rather than 5 to 9 ns after it.
+
+# Read-retry sequencer (RRS)
+
+The repository holds a second block, usable without the RLS: a soft-read and
+read-retry sequencer for one SSD channel of up to four dies. A request asks for
+one codeword of up to 640 beats of one page. The RRS reads it at the die's
+tracked read levels and streams it to an LDPC decoder as 5-bit channel LLRs
+under credit flow control. On a failing verdict it reads again at the next step
+of a retry table, and once the hard attempts are spent it makes one soft
+attempt of seven reads around the centre, combined per cell and mapped through
+an LLR table in the format the RLS produces. Dies are polled for ready rather
+than waited on, so one die senses while others take commands or transfer data.
+It has the RLS's PHY interface and command-table formats, and runs on one
+clock at 64 MHz on IHP SG13G2.
+
+## RRS block diagram
+
+```
+      APB4              requests   completions        verdicts    credits
+        |                   |          ^                  |          |
+ +------v-------+    +------v----------+---+              |          |
+ | ryg_rrs_regs |--->| ryg_rrs_intake      |              |          |
+ | tables, cfg  |    | check, contexts     |              |          |
+ +--+-----+-----+    +------+----------^---+              |          |
+    |     |                 | start    | results          |          |
+    |     |          +------v----------+------------------v----------v--+
+    |     |          | ryg_rrs_sched: 8 contexts, attempt policy, dies,   |
+    |     |          | polls, arbitration, credits, tags, buffers, abort |
+    |     |          +------+------------------------^---------------------+
+    |     | offsets         | operations             | polls, burst ends
+ +--v-----v-----+    +------v-------+         +------+--------+   LLRs
+ | ryg_rrs_     |--->| ryg_rrs_cmd  |  DOUT   | ryg_rrs_data  |-------> decoder
+ | levels       |    | walker,      |-------->| hard, soft,   |
+ | level cache  |    | watchdog     | kinds   | status, length|<---+
+ +--------------+    +------+-------+         +--+-------^----+    |
+                            | PHY entries        |       |         | 8 bytes/clock
+                            v + flush       +----v-------+----+    |
+                           PHY              | ryg_rrs_soft_buf|   PHY
+                                            | 2 x 640 beats   |
+                                            +-----------------+
+```
+
+## RRS features
+
+- Eight request contexts over four dies, with a die owned from the first
+  entry of its read to the last beat of its data-out, dies of unknown state
+  polled until ready, and round-robin arbitration over data-outs, polls and
+  read starts.
+- Hard attempts at retry steps from a history entry latched per request, with
+  wrap of a table of up to 32 steps, then an optional soft attempt of seven
+  reads, with SOFT_RANGE when a level is too narrow for it.
+- Effective offsets of tracked level plus retry step plus soft shift,
+  clamped to each level's limits, and a per-die level cache so a read issues
+  only the level changes it needs, each template once, including vendor
+  features that hold several levels.
+- Two soft buffers of 640 beats x 64 cells x 4 bits on single-port SRAM
+  macros, updated at one beat per cycle, noisy cells given LLR 0.
+- A delivery life with credits taken at the data-out, tags reserved until
+  their verdict, aborted deliveries closed on the stream, and late or stray
+  verdicts dropped and counted.
+- PHY watchdog, length and status errors, die and verdict timeouts, abort
+  and restore.
+
+The specification is `doc/rrs/interface.rst`, the units and their channels
+`doc/rrs/microarchitecture.rst`, the review `doc/design_review.rst` (section
+3), and the protocol models `dv/rrs/murphi/README.rst`. Software sees the block
+through `sw/ryg_rrs_regs.h`.
+
+## Building and testing the RRS
+
+The RRS is covered by the same make targets as the RLS, and has a few of its
+own.
+
+```
+make lint             # includes lint-rrs: Verilator -Wall and slang on the RRS and its checkers
+make elab             # synthesis reads both tops: no latch, loop, undriven or multiply driven net
+make test             # includes the RRS unit tests, model checks and top-level tests below
+make test-rrs-unit    # unit tests of the seven RRS units
+make test-rrs-model   # reference model self-test against hand-computed cases
+make check-rrs-model  # reference model against NumPy on seeded vectors
+make test-rrs-top     # top-level runs of dv/tests/rrs_top_tests.txt
+make model            # Murphi models of the protocol and the pick pipeline (dv/rrs/murphi)
+make synth-rrs        # full-size synthesis of the RRS with its SRAM macros, timed at 64 MHz
+```
+
+The top-level testbench drives `ryg_rrs_top` from the shared C++ harness: four
+dies with their own cell populations, status reads, column data-out, busy
+times and vendor features that hold several levels, a decoder stand-in that
+grants credits and returns verdicts by a hard-decision error threshold or a
+script, and a checker of die ownership on the PHY entries. A transaction-level
+reference model, itself checked against NumPy, predicts every request's
+reads, applied offsets, LLR beats and completion, and every run measures the
+targets below. `make model` runs outside continuous integration and needs the
+Debian package rumur.
+
+## RRS measured results
+
+The figures below were measured by the make target named with each.
+Top-level figures are the worst over the runs of `dv/tests/rrs_top_tests.txt`.
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Cycles with `phy_data_ready` low, or a beat stalled, outside reset | 0 | 0 | `make test-rrs-top` |
+| Template end or DOUT last beat to the next issuable template | at most 16 cycles | 12 cycles (6,740 gaps measured) | `make test-rrs-top` |
+| Failing verdict to the retry's first entry, channel and die free | at most 16 cycles | 11 cycles (126 retries measured) | `make test-rrs-top` |
+| Abort to idle | at most 32 cycles | 9 cycles (59 aborts measured) | `make test-rrs-top` |
+| LLR stream against the reference model | bit-exact | bit-exact on every delivery of 95 passing runs | `make test-rrs-top` |
+| Cells of the full-size block, SRAM macros, macro area | | 118,377, 16, 2.40 mm² | `make synth-rrs` |
+| Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.11 ns | `make synth-rrs` |
+| Setup slack at 64 MHz with ideal clocks and fan-out wires, slow corner | 0 or more | -0.93 ns (known issue) | `make synth-rrs` |
+| Protocol model, 2 dies, 3 contexts, 1 buffer, 1 slot | no error, drains | 3,310,492 states, no error | `make model` |
+| Pick pipeline model | no error, drains | 114,431 states, no error | `make model` |
+| Mutant rows M34 to M63 killed or proved equivalent | every row, at most 2 waived | 30 of 30 (26 killed, 4 proved equivalent, none waived) | `make mutants` |
+
+## RRS known issues
+
+Each line gives an open issue and its reason.
+
+- The RRS is not laid out (`make pnr` covers the RLS only), and its line and
+  branch coverage, formal proofs and team-simulator runs are not set up.
+- Two top-level tests of the specification review fail as known issues: the
+  die model gives data after a status read only behind a full column
+  data-out, so another die's flush always comes before a delivery's first
+  beat, and a delivery or soft read cut after a beat cannot be made. The
+  protocol model covers those rules.
+- The scoreboard does not model a soft attempt restarted after a cut.
+- The Murphi protocol model is cut down to fit five minutes: three soft reads
+  instead of seven, one offset value, and no INVALID, SOFT_RANGE, RESTORE,
+  reset, history or LLR values (`dv/rrs/murphi/README.rst`). It ran in 238 s
+  on a loaded machine.
+- The block does not check the template programming rules of the
+  specification (a WAIT that covers tFEAT, WATCHDOG above the longest WAIT,
+  min not above max).
+- The register tables sit in flops, about 11,000 of the block's 19,846
+  flip-flops.
+- With ideal clocks and fan-out wires, the scheduler's path from a registered
+  data-out candidate through the pick, the credit and tag take to the context
+  table misses 64 MHz by 0.93 ns (8 endpoints), after the LLR scaler, the
+  credit return and the verdict port were pipelined. The layout estimate of
+  the same netlist meets 64 MHz with 0.11 ns to spare. The RRS has not been
+  laid out.
