@@ -76,6 +76,40 @@ package ryg_rrs_pkg;
   // Offset arithmetic wide enough for tracked + retry + three soft steps
   localparam int unsigned OffsetSumBits = 12;
 
+  // Level table entries of the cell modes, as in the RLS
+  localparam int unsigned MlcBase = 1;
+  localparam int unsigned TlcBase = 4;
+  localparam int unsigned QlcBase = 11;
+  localparam int unsigned MlcLevels = 3;
+  localparam int unsigned TlcLevels = 7;
+
+  function automatic int unsigned mode_base(input cell_mode_e mode);
+    case (mode)
+      ryg_pkg::ModeSlc: return 0;
+      ryg_pkg::ModeMlc: return MlcBase;
+      ryg_pkg::ModeTlc: return TlcBase;
+      default:          return QlcBase;
+    endcase
+  endfunction
+
+  function automatic logic [ModeLevelBits-1:0] mode_level_count(input cell_mode_e mode);
+    case (mode)
+      ryg_pkg::ModeSlc: return ModeLevelBits'(1);
+      ryg_pkg::ModeMlc: return ModeLevelBits'(MlcLevels);
+      ryg_pkg::ModeTlc: return ModeLevelBits'(TlcLevels);
+      default:          return ModeLevelBits'(ModeLevels);
+    endcase
+  endfunction
+
+  function automatic logic [ModeLevels-1:0] mode_levels(input cell_mode_e mode);
+    case (mode)
+      ryg_pkg::ModeSlc: return ModeLevels'(1);
+      ryg_pkg::ModeMlc: return ModeLevels'((1 << MlcLevels) - 1);
+      ryg_pkg::ModeTlc: return ModeLevels'((1 << TlcLevels) - 1);
+      default:          return '1;
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Encodings
   // ---------------------------------------------------------------------------

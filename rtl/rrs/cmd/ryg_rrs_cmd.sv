@@ -71,23 +71,6 @@ module ryg_rrs_cmd
   // ---------------------------------------------------------------------------
   // Level table position of a mode's levels
   // ---------------------------------------------------------------------------
-  function automatic logic [LevelEntryBits-1:0] level_base(input cell_mode_e mode);
-    case (mode)
-      ModeSlc: return LevelEntryBits'(0);
-      ModeMlc: return LevelEntryBits'(1);
-      ModeTlc: return LevelEntryBits'(4);
-      default: return LevelEntryBits'(11);
-    endcase
-  endfunction
-
-  function automatic logic [ModeLevelBits-1:0] level_count(input cell_mode_e mode);
-    case (mode)
-      ModeSlc: return ModeLevelBits'(1);
-      ModeMlc: return ModeLevelBits'(3);
-      ModeTlc: return ModeLevelBits'(7);
-      default: return ModeLevelBits'(15);
-    endcase
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -331,10 +314,10 @@ module ryg_rrs_cmd
   // A level at or above the mode's level count writes a zero byte.
   assign dec_level = (dec_tpl_s1.kind == RtDinLevel) ? dec_tpl_s1.arg[ModeLevelBits-1:0] :
       dec_job_s1.named_level;
-  assign dec_level_valid = (dec_level < level_count(dec_job_s1.mode));
-  assign dec_level_index = dec_level_valid ? level_base(
+  assign dec_level_valid = (dec_level < mode_level_count(dec_job_s1.mode));
+  assign dec_level_index = dec_level_valid ? LevelEntryBits'(mode_base(
       dec_job_s1.mode
-  ) + LevelEntryBits'(dec_level) : '0;
+  )) + LevelEntryBits'(dec_level) : '0;
 
   // Both tables are padded to a power of two, so every index is in range
   always_comb begin

@@ -52,33 +52,10 @@ module ryg_rrs_intake
   // Constants
   // ---------------------------------------------------------------------------
   // Level-table base and level count of the cell modes
-  localparam int unsigned MlcBase = 1;
-  localparam int unsigned TlcBase = 4;
-  localparam int unsigned QlcBase = 11;
-  localparam int unsigned MlcLevels = 3;
-  localparam int unsigned TlcLevels = 7;
 
   localparam int unsigned RangeBits = LevelBits + 4;
   localparam logic [CwBeatBits-1:0] BeatsLimit = CwBeatBits'(CwBeatsMax);
   localparam logic [StepCountBits-1:0] StepsLimit = StepCountBits'(RetryStepsMax);
-
-  function automatic logic [ModeLevels-1:0] mode_levels(input cell_mode_e mode);
-    case (mode)
-      ModeSlc: return ModeLevels'(1);
-      ModeMlc: return ModeLevels'((1 << MlcLevels) - 1);
-      ModeTlc: return ModeLevels'((1 << TlcLevels) - 1);
-      default: return '1;
-    endcase
-  endfunction
-
-  function automatic int unsigned mode_base(input cell_mode_e mode);
-    case (mode)
-      ModeSlc: return 0;
-      ModeMlc: return MlcBase;
-      ModeTlc: return TlcBase;
-      default: return QlcBase;
-    endcase
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Declarations

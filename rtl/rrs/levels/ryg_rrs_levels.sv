@@ -50,32 +50,9 @@ module ryg_rrs_levels
   // Types and functions
   // ---------------------------------------------------------------------------
   // Level-table base and level count of the cell modes
-  localparam int unsigned MlcBase = 1;
-  localparam int unsigned TlcBase = 4;
-  localparam int unsigned QlcBase = 11;
-  localparam int unsigned MlcLevels = 3;
-  localparam int unsigned TlcLevels = 7;
 
   typedef logic signed [OffsetSumBits-1:0] sum_t;
   typedef logic [ModeLevels-1:0] level_set_t;
-
-  function automatic level_set_t mode_levels(input cell_mode_e mode);
-    case (mode)
-      ModeSlc: return level_set_t'(1);
-      ModeMlc: return level_set_t'((1 << MlcLevels) - 1);
-      ModeTlc: return level_set_t'((1 << TlcLevels) - 1);
-      default: return '1;
-    endcase
-  endfunction
-
-  function automatic int unsigned mode_base(input cell_mode_e mode);
-    case (mode)
-      ModeSlc: return 0;
-      ModeMlc: return MlcBase;
-      ModeTlc: return TlcBase;
-      default: return QlcBase;
-    endcase
-  endfunction
 
   function automatic sum_t clamp(input sum_t value, input sum_t low, input sum_t high);
     if (value < low) begin
