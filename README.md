@@ -84,7 +84,10 @@ make test-reset-x     # the synthesized netlist from unknown state through reset
 ```
 
 `.ci/run` installs the packages it needs and runs the targets of the first
-group, from `lint` to `mutants`, in about 8 minutes on an eight-core machine.
+group, from `lint` to `mutants`, for both blocks. On a clean clone it took
+1,994 s (about 33 minutes) on an eight-core machine that other jobs shared:
+488 s for `make test`, 536 s for `make coverage` and 543 s for the 60 rows of
+`make mutants`.
 The top-level list of `dv/tests/top_tests.txt` runs under Verilator in
 `make test` and again, instrumented, in `make coverage`. Under the team
 simulator, continuous integration runs the subset `dv/tests/top_tests_sim.txt`,
@@ -280,9 +283,9 @@ Top-level figures are the worst over the runs of `dv/tests/rrs_top_tests.txt`.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles with `phy_data_ready` low, or a beat stalled, outside reset | 0 | 0 | `make test-rrs-top` |
-| Template end or DOUT last beat to the next issuable template | at most 16 cycles | 12 cycles (6,740 gaps measured) | `make test-rrs-top` |
+| Template end or DOUT last beat to the next issuable template | at most 16 cycles | 12 cycles (6,998 gaps measured) | `make test-rrs-top` |
 | Failing verdict to the retry's first entry, channel and die free | at most 16 cycles | 11 cycles (126 retries measured) | `make test-rrs-top` |
-| Abort to idle | at most 32 cycles | 9 cycles (59 aborts measured) | `make test-rrs-top` |
+| Abort to idle | at most 32 cycles | 9 cycles (108 aborts measured) | `make test-rrs-top` |
 | LLR stream against the reference model | bit-exact | bit-exact on every delivery of 95 passing runs | `make test-rrs-top` |
 | Cells of the full-size block, SRAM macros, macro area | | 118,377, 16, 2.40 mm² | `make synth-rrs` |
 | Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.11 ns | `make synth-rrs` |
