@@ -9,6 +9,7 @@ namespace tb {
 
 constexpr unsigned kRespOkay = 0;
 constexpr unsigned kRespSlaveError = 2;
+constexpr unsigned kRespDecodeError = 3;
 constexpr int kWriteOutstandingLimit = 8;
 constexpr int kReadOutstandingLimit = 4;
 
@@ -29,11 +30,11 @@ void AxiMemory::write_block(uint64_t address, const std::vector<uint64_t>& data)
   for (size_t word = 0; word < data.size(); ++word) write(address + 8 * word, data[word]);
 }
 
-bool AxiMemory::error_at(uint64_t address, bool write) const {
+unsigned AxiMemory::error_resp(uint64_t address, bool write) const {
   for (const auto& range : errors_at_)
     if (address >= range.first && address <= range.last && (write ? range.on_write : range.on_read))
-      return true;
-  return false;
+      return range.decode_error ? kRespDecodeError : kRespSlaveError;
+  return kRespOkay;
 }
 
 // ----------------------------------------------------------------------------
@@ -54,7 +55,7 @@ void AxiMemory::drive(AxiOut& out) {
     const ReadBurst& burst = ar_.front();
     const uint64_t address = burst.address + 8ull * burst.beat;
     out_.rdata = read(address);
-    out_.rresp = error_at(address, false) ? kRespSlaveError : kRespOkay;
+    out_.rresp = error_resp(address, false);
     out_.rlast = burst.beat == burst.len;
   } else {
     out_.rdata = 0;
@@ -91,9 +92,10 @@ void AxiMemory::pair_bursts() {
     if (beats.size() != burst.len + 1)
       error(format("burst at %llx len %u carried wlast on beat %zu",
                    static_cast<unsigned long long>(burst.address), burst.len, beats.size()));
-    bool failed = false;
-    for (size_t beat = 0; beat < beats.size(); ++beat)
-      failed = failed || error_at(burst.address + 8 * beat, true);
+    unsigned resp = kRespOkay;
+    for (size_t beat = 0; beat < beats.size() && resp == kRespOkay; ++beat)
+      resp = error_resp(burst.address + 8 * beat, true);
+    const bool failed = resp != kRespOkay;
     if (failed) {
       for (size_t beat = 0; beat < beats.size(); ++beat)
         failed_words_.insert((burst.address >> 3) + beat);
@@ -105,7 +107,7 @@ void AxiMemory::pair_bursts() {
       }
     }
     const uint64_t latency = static_cast<uint64_t>(rng_.range(b_latency_min, b_latency_max));
-    b_.push_back({*cycle_ + latency, failed ? kRespSlaveError : kRespOkay});
+    b_.push_back({*cycle_ + latency, resp});
   }
 }
 

@@ -81,8 +81,10 @@ class AxiMemory {
     write_cycle_.clear();
     failed_words_.clear();
   }
-  void add_error_range(uint64_t first, uint64_t last, bool on_write, bool on_read) {
-    errors_at_.push_back({first, last, on_write, on_read});
+  // Bursts touching the range get SLVERR, or DECERR with decode_error
+  void add_error_range(uint64_t first, uint64_t last, bool on_write, bool on_read,
+                       bool decode_error = false) {
+    errors_at_.push_back({first, last, on_write, on_read, decode_error});
   }
   void clear_error_ranges() { errors_at_.clear(); }
 
@@ -102,7 +104,7 @@ class AxiMemory {
 
   // Logs and figures
   std::vector<AxiWrite> write_log;
-  std::vector<uint64_t> error_responses;  // cycles of SLVERR write responses
+  std::vector<uint64_t> error_responses;  // cycles of SLVERR and DECERR write responses
   uint64_t read_bursts = 0;
   uint64_t write_bursts = 0;
   int max_writes_outstanding = 0;
@@ -133,12 +135,14 @@ class AxiMemory {
   struct ErrorRange {
     uint64_t first, last;
     bool on_write, on_read;
+    bool decode_error;
   };
 
   void error(const std::string& message);
   void check_address(const char* channel, uint64_t address, unsigned len, unsigned size,
                      unsigned burst, unsigned cache, unsigned prot, unsigned id);
-  bool error_at(uint64_t address, bool write) const;
+  bool error_at(uint64_t address, bool write) const { return error_resp(address, write) != 0; }
+  unsigned error_resp(uint64_t address, bool write) const;
   void pair_bursts();
 
   Rng rng_;
