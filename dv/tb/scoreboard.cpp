@@ -277,6 +277,7 @@ JobReport Scoreboard::finish(const JobOptions& options) {
   if (!wait_completion(report.comp_lo, report.comp_hi, options.limit))
     throw TestAbort(format("no completion for job %04x within %llu cycles", ticket.desc.job_id,
                            static_cast<unsigned long long>(options.limit)));
+  report.completion_cycle = bench_.cycle;
 
   // Expectation
   const ryg::Descriptor& desc = ticket.desc;

@@ -48,6 +48,7 @@ struct JobReport {
   bool readback_done = false;
   int first_entry = -1;
   int end_entry = -1;
+  uint64_t completion_cycle = 0;  // cycle after the entry was popped
   bool ok = true;
 };
 

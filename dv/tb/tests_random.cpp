@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "ryg_rls_regs.h"
+#include "stream_checks.h"
 #include "test_env.h"
 
 namespace tb {
@@ -59,6 +60,8 @@ class Stream {
         sb_(env.sb),
         rng_(env.rng),
         options_(options),
+        readback_(env),
+        counters_(env),
         irq_rng_(mix_seed(env.seed, 0x697271)) {}
 
   void run();
@@ -86,8 +89,6 @@ class Stream {
 
   // Random actions
   void random_actions();
-  void poke_bins();
-  void check_held_sets();
   void maybe_release();
   void run_into_job();
   void abort_now();
@@ -99,7 +100,9 @@ class Stream {
 
   // Counters against the completed reads and pages
   void clear_counters();
-  void check_counters();
+
+  // Every completion the stream takes
+  void note_finished(const JobReport& report);
 
   // Interrupt causes of a quiet block and the irq pin
   void check_interrupts();
@@ -123,16 +126,12 @@ class Stream {
   int resets_ = 0;
   int floods_ = 0;
   int releases_ = 0;
-  int held_checks_ = 0;
   int statuses_[8] = {};
   std::string limit_kind_;
   std::map<std::string, int> tally_;
 
-  // Counters since the last clear, exact only where no abort raced them
-  bool counters_exact_ = false;
-  uint64_t counted_pages_ = 0;
-  uint64_t counted_reads_ = 0;
-  uint64_t stray_base_ = 0;
+  BinReadback readback_;
+  CounterLedger counters_;
 
   Rng irq_rng_;
   uint32_t irq_mask_ = 0;
@@ -200,19 +199,12 @@ void Stream::check_quiet() {
 
 void Stream::clear_counters() {
   sb_.command(RYG_CMD_CLEAR_COUNTERS);
-  counters_exact_ = true;
-  counted_pages_ = 0;
-  counted_reads_ = 0;
-  stray_base_ = bench_.phy.stray_beats_sent;
+  counters_.cleared();
 }
 
-void Stream::check_counters() {
-  sb_.check_equal("CNT_STALL", sb_.read(RYG_CNT_STALL), 0);
-  if (!counters_exact_) return;
-  sb_.check_equal("CNT_PAGES", sb_.read(RYG_CNT_PAGES), counted_pages_);
-  sb_.check_equal("CNT_READS", sb_.read(RYG_CNT_READS), counted_reads_);
-  sb_.check_equal("CNT_STRAY", sb_.read(RYG_CNT_STRAY),
-                  bench_.phy.stray_beats_sent - stray_base_);
+void Stream::note_finished(const JobReport& report) {
+  readback_.job_finished(report);
+  counters_.job_finished(report);
 }
 
 void Stream::check_interrupts() {
@@ -222,7 +214,7 @@ void Stream::check_interrupts() {
                         (stray ? RYG_IRQ_STRAY : 0u);
 
   // Beats between an abort and its flush may or may not count as stray
-  const uint32_t judged = counters_exact_ ? 0x1Fu : 0x1Fu & ~RYG_IRQ_STRAY;
+  const uint32_t judged = counters_.stray_known() ? 0x1Fu : 0x1Fu & ~RYG_IRQ_STRAY;
   sb_.check_equal("IRQ_STATUS of a quiet block", causes & judged, want & judged);
   env_.expect(bench_.irq == ((causes & irq_mask_) != 0),
               format("irq is %d with IRQ_STATUS %02x and IRQ_MASK %02x", bench_.irq, causes,
@@ -241,7 +233,7 @@ void Stream::check_interrupts() {
 void Stream::new_segment() {
   finish_all();
   check_quiet();
-  check_counters();
+  counters_.check();
   check_interrupts();
   if (restore_pending_) {
     sb_.command(RYG_CMD_DISCARD_RESTORE);
@@ -628,8 +620,7 @@ void Stream::finish_one() {
   const JobReport report = sb_.finish(options_for(0));
   ++statuses_[RYG_COMP_STATUS(report.comp_lo) & 7];
   ++completions_since_clear_;
-  counted_pages_ += report.expected.pages_done;
-  counted_reads_ += report.expected.reads_done;
+  note_finished(report);
   pending_.pop_front();
 }
 
@@ -640,38 +631,6 @@ void Stream::finish_all() {
 // ----------------------------------------------------------------------------
 // Random actions between pushes
 // ----------------------------------------------------------------------------
-void Stream::poke_bins() {
-  // Bin reads that meet the updates of a running sweep
-  for (int k = 0; k < 6; ++k) {
-    const int set = static_cast<int>(rng_.range(0, 1));
-    const int context = static_cast<int>(rng_.range(0, 1));
-    if (rng_.chance(0.2)) sb_.read(RYG_ABOVE(set, context));
-    else sb_.read(RYG_HIST(set, context, static_cast<int>(rng_.range(0, 255))));
-  }
-}
-
-void Stream::check_held_sets() {
-  // A HELD set does not change until it is released
-  for (int set = 0; set < 2; ++set) {
-    if (sb_.model().set_state(set) != ryg::SET_HELD || !sb_.model().set_contents_known(set))
-      continue;
-    ++held_checks_;
-    const ryg::HistSet& want = sb_.model().set_contents(set);
-    for (int k = 0; k < 8; ++k) {
-      const int bin = static_cast<int>(rng_.range(0, ryg::kBins));
-      const int context = static_cast<int>(rng_.range(0, 1));
-      if (bin == ryg::kBins) {
-        sb_.check_equal(format("held set %d above count %c", set, context ? 'B' : 'A'),
-                        sb_.read(RYG_ABOVE(set, context)), context ? want.above_b : want.above_a);
-      } else {
-        sb_.check_equal(format("held set %d bin %d %c", set, bin - 128, context ? 'B' : 'A'),
-                        sb_.read(RYG_HIST(set, context, bin)),
-                        context ? want.b[bin] : want.a[bin]);
-      }
-    }
-  }
-}
-
 void Stream::maybe_release() {
   // Only where the model sees the set the next histogram job takes exactly as
   // the block does: both sets held, or no histogram job pending
@@ -712,8 +671,7 @@ void Stream::run_into_job() {
 
 void Stream::random_actions() {
   if (rng_.chance(0.3)) bench_.run(static_cast<uint64_t>(rng_.range(0, 5000)));
-  if (rng_.chance(0.2)) poke_bins();
-  if (rng_.chance(0.2)) check_held_sets();
+  if (rng_.chance(0.3)) readback_.sample(rng_);
   if (rng_.chance(0.3)) maybe_release();
   if (rng_.chance(0.3)) {
     const size_t keep = static_cast<size_t>(rng_.range(0, 4));
@@ -734,11 +692,12 @@ void Stream::random_actions() {
 // ----------------------------------------------------------------------------
 void Stream::abort_now() {
   ++aborts_;
-  counters_exact_ = false;
   const uint32_t before = env_.status();
   const size_t flushes_before = bench_.phy.flush_cycles.size();
   env_.expect(!bench_.apb.write(RYG_CMD, RYG_CMD_ABORT), "abort refused");
   const uint64_t written = bench_.cycle;
+  readback_.abort_written(written);
+  counters_.abort_written(written);
 
   // STATUS in the first cycle after the abort, then polled until idle
   uint64_t idle_after = 0;
@@ -812,6 +771,7 @@ void Stream::abort_now() {
       options.readback = false;
     }
     const JobReport report = sb_.finish(options);
+    note_finished(report);
     ++statuses_[code & 7];
     ++completions_since_clear_;
     pending_.pop_front();
@@ -950,10 +910,8 @@ void Stream::reset_now() {
   sb_.note_block_reset();
   restore_pending_ = false;
   restore_cursor_ = bench_.phy.entries.size();
-  counters_exact_ = true;
-  counted_pages_ = 0;
-  counted_reads_ = 0;
-  stray_base_ = bench_.phy.stray_beats_sent;
+  readback_.block_reset();
+  counters_.block_reset();
   completions_since_clear_ = 0;
   irq_stray_base_ = bench_.phy.stray_beats_sent;
 
@@ -1025,15 +983,16 @@ void Stream::run() {
   }
   finish_all();
   check_quiet();
-  check_counters();
+  counters_.check();
   check_interrupts();
 
   // Figures of the stream
   std::printf("stream: %d jobs, %d OK, %d invalid, %d aborted, %d flushed, %d aborts, %d resets, "
-              "%d floods, %d releases, %d held-set checks\n",
+              "%d floods, %d releases\n",
               jobs_pushed_, statuses_[RYG_STATUS_OK], statuses_[RYG_STATUS_INVALID_DESCRIPTOR],
               statuses_[RYG_STATUS_ABORTED], statuses_[RYG_STATUS_FLUSHED], aborts_, resets_,
-              floods_, releases_, held_checks_);
+              floods_, releases_);
+  readback_.print_figures();
   std::string reached;
   for (const auto& entry : tally_) reached += format(" %s %d", entry.first.c_str(), entry.second);
   std::printf("stream reached:%s\n", reached.c_str());
