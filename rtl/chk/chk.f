@@ -1,4 +1,5 @@
 rtl/chk/ryg_fifo_chk.sv
+rtl/chk/ryg_ram_1p_chk.sv
 rtl/chk/ryg_apb_regs_chk.sv
 rtl/chk/ryg_job_queue_chk.sv
 rtl/chk/ryg_cmd_seq_chk.sv

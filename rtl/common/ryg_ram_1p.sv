@@ -82,15 +82,22 @@ module ryg_ram_1p #(
     // -------------------------------------------------------------------------
     // Behavioural array
     // -------------------------------------------------------------------------
-    logic [Width-1:0] memory_q[Depth];
+    // The array spans every address, and an address past the last entry of a
+    // depth that is not a power of two writes nothing and reads zero.
+    localparam int unsigned Entries = 2 ** AddrBits;
+
+    logic [Width-1:0] memory_q      [Entries];
     logic [Width-1:0] read_data_q;
+    logic             addr_in_range;
+
+    assign addr_in_range = (32'(addr) < Depth);
 
     always_ff @(posedge clk) begin
       if (enable) begin
-        if (write) begin
+        if (write && addr_in_range) begin
           memory_q[addr] <= (memory_q[addr] & ~write_mask) | (write_data & write_mask);
-        end else begin
-          read_data_q <= memory_q[addr];
+        end else if (!write) begin
+          read_data_q <= addr_in_range ? memory_q[addr] : '0;
         end
       end
     end

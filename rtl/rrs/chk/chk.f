@@ -1,3 +1,4 @@
+rtl/chk/ryg_ram_1p_chk.sv
 rtl/rrs/chk/ryg_rrs_regs_chk.sv
 rtl/rrs/chk/ryg_rrs_intake_chk.sv
 rtl/rrs/chk/ryg_rrs_sched_chk.sv
