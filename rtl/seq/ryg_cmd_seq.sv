@@ -565,7 +565,7 @@ module ryg_cmd_seq
     if (!rst_n) begin
       watchdog_count_q <= '0;
       watchdog_fired_q <= 1'b0;
-    end else if (sweep_unit_stop || watchdog_restart) begin
+    end else if (sweep_unit_stop || watchdog_restart || (regs_seq_watchdog == '0)) begin
       watchdog_count_q <= '0;
       watchdog_fired_q <= 1'b0;
     end else if (watchdog_stall) begin

@@ -358,7 +358,7 @@ module tb_seq;
     stall = (phy_cmd_valid && !phy_cmd_ready) || dlt_seq_burst_busy;
     restart = fire || dlt_seq_beat;
     pulse_expected = 0;
-    if (stop || restart) begin
+    if (stop || restart || regs_seq_watchdog == 0) begin
       watchdog_count = 0;
       watchdog_fired = 0;
     end else if (stall) begin
