@@ -375,6 +375,46 @@ Bit   Name         Set when
 The five counters are 32 bits wide, wrap at 2^32, reset to zero and clear on
 CMD.CLEAR_COUNTERS. A counter event in the cycle of the clear is lost.
 
+A read completes when its last beat has passed the delta engine. Only a
+completed read updates the histogram set and queues its read record, and each
+completed read counts once in CNT_READS and in the reads_done of its job. A
+page counts once in CNT_PAGES and in the pages_done of its job when its last
+read completes. Between clears, CNT_READS therefore grows by the reads_done of
+every job (job record beat 1) and CNT_PAGES by the pages_done of every
+completion entry, aborted and failed jobs included. Nothing else moves these
+two counters. An aborted job writes no job record, so its reads_done is not
+visible.
+
+A stop (section 11) drops every read that has not completed. The flush cycle,
+in which ``phy_flush`` is high after the stop, decides the outcome by the
+number of cycles between the read's last beat and the flush cycle.
+
+============================ ==============================================
+Last beat of the read        Outcome
+============================ ==============================================
+13 or more cycles before     The read completes
+5 to 12 cycles before        The read completes or is dropped
+4 or fewer cycles before     The read is dropped
+Not transferred              The read is dropped
+============================ ==============================================
+
+After an abort, the flush cycle is the third cycle after the SETUP cycle of
+the CMD.ABORT write, unless a flush for an earlier stop is already due. A read
+whose last beat transfers in the cycle before that SETUP cycle or later is
+therefore never counted, and one whose last beat transfers 10 or more cycles
+before it always is. After PHY_LENGTH, every read whose last beat transfers
+before the beat that breaks the length rule completes, and no later read does.
+
+A beat is stray, counts in CNT_STRAY and sets IRQ_STATUS.STRAY, when it
+transfers while no DOUT is outstanding. A DOUT is outstanding from the cycle
+after its transfer up to its ``page_beats``-th beat or its first beat with
+``phy_data_last``, whichever comes first, and at the latest up to the cycle
+before a flush cycle. A DOUT that transfers in the cycle before a flush cycle
+is cancelled and is never outstanding. Beats of a flushed burst that transfer
+before the flush cycle are dropped with their read and are not stray. Every
+beat that transfers in the flush cycle or later, the PHY's trailing beats of
+the flushed burst included, is stray until a new DOUT is outstanding.
+
 4.6 Descriptor words
 --------------------
 
@@ -550,7 +590,9 @@ whatever it was. AXI_WRITE_ERROR replaces only OK, and does not stop the job:
 every remaining write of the job is still issued. The completion entry holds
 the final status. The job record holds the status known when the record was
 formed, so it shows OK or the sweep's error even when a later write response,
-its own included, fails.
+its own included, fails. The response of an earlier write of the job can
+arrive in the cycles in which the record is formed, and software cannot see
+which came first, so the record can then show OK or AXI_WRITE_ERROR.
 
 5.3 Descriptor checks
 ---------------------
@@ -588,6 +630,12 @@ DRAIN once every histogram update has landed, the LLR unit runs when asked,
 the histogram dump is written, the set becomes FREE or HELD, the job record is
 written, and the completion is posted once every write of the job has its
 response.
+
+The set is acquired, and the class map of the first page fetched, while the
+pending restore and the job-start template run. A job that finds no FREE set
+runs them and the entries of its first read up to the DOUT, which waits for
+read credit (section 9.6) until a set is acquired. A job that ends before it
+acquired a set completes with set_used clear.
 
 6. Command templates of a job
 =============================
@@ -746,7 +794,9 @@ When WATCHDOG is not zero, the sequencer counts the cycles in which an entry
 is presented and not accepted, or a DOUT burst is outstanding with no beat
 arriving. The count restarts on every accepted entry, every beat and every
 stop. When it reaches WATCHDOG the job ends with PHY_TIMEOUT. A WATCHDOG value
-lowered below the running count expires at the next stalled cycle.
+lowered below the running count expires at the next stalled cycle. While
+WATCHDOG is zero the count stays at zero, so a value written later counts from
+the next stalled cycle.
 
 8.4 Target and address bytes
 ----------------------------
@@ -881,7 +931,9 @@ completed is the running job. An abort with no job active and an empty queue
 does nothing. Every other abort flushes the PHY once (section 2.3), also when
 only the result writes of the running job are left, and a flush already due
 for an earlier stop serves the abort as well. The read level is left at its last offset, and the pending
-restore (section 8.5) puts it back before the next job.
+restore (section 8.5) puts it back before the next job. The reads and pages
+that completed before the stop are counted, and the completion's pages_done
+holds the pages among them (section 4.5).
 
 11.2 PHY and reference read errors
 ----------------------------------
@@ -891,7 +943,10 @@ once, and the restore is left pending. The reads completed before the error
 keep their records and their histogram updates, and the pages completed before
 it keep their page records and window dumps. The job record is written, the
 histogram dump and LLR pass are skipped, and the queue goes on with the next
-job, except after a restore timeout (section 8.5).
+job, except after a restore timeout (section 8.5). Which reads completed
+before the error follows from the flush cycle (section 4.5), and the job
+record's reads_done and pages_done equal what the job added to CNT_READS and
+CNT_PAGES.
 
 11.3 Reset
 ----------
@@ -910,7 +965,9 @@ class A.
 
 The map of page ``p + 1`` is fetched while page ``p`` is swept, into the
 second of two buffers. An error response ends the job with AXI_READ_ERROR, and
-read bursts already issued are drained.
+read bursts already issued are drained. An error response on a beat that is
+drained after the job has ended, by an error, an abort or its own end, is
+ignored. It neither flushes the PHY nor changes any status.
 
 13. Results in host memory
 ==========================
