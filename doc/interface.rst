@@ -948,6 +948,10 @@ before the error follows from the flush cycle (section 4.5), and the job
 record's reads_done and pages_done equal what the job added to CNT_READS and
 CNT_PAGES.
 
+The set of a failed job moves as at the end of any job (section 10), to HELD
+with ``hold`` and to FREE otherwise, and its contents are the updates of the
+reads completed before the error.
+
 11.3 Reset
 ----------
 
