@@ -107,7 +107,7 @@ void AxiMemory::pair_bursts() {
       }
     }
     const uint64_t latency = static_cast<uint64_t>(rng_.range(b_latency_min, b_latency_max));
-    b_.push_back({*cycle_ + latency, resp});
+    b_.push_back({*cycle_ + latency, resp, burst.address});
   }
 }
 
@@ -162,7 +162,10 @@ void AxiMemory::step(const AxiIn& in, bool in_reset) {
 
   // Write response
   if (out_.bvalid && in.bready) {
-    if (b_.front().resp != kRespOkay) error_responses.push_back(*cycle_);
+    if (b_.front().resp != kRespOkay) {
+      error_responses.push_back(*cycle_);
+      write_errors.push_back({*cycle_, b_.front().address, b_.front().resp});
+    }
     b_.pop_front();
     --writes_outstanding_;
   }
@@ -181,6 +184,8 @@ void AxiMemory::step(const AxiIn& in, bool in_reset) {
   }
   if (out_.rvalid && in.rready) {
     ReadBurst& burst = ar_.front();
+    if (out_.rresp != kRespOkay)
+      read_errors.push_back({*cycle_, burst.address + 8ull * burst.beat, out_.rresp});
     if (++burst.beat > burst.len) ar_.pop_front();
     out_.rvalid = false;
   }

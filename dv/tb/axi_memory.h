@@ -51,6 +51,12 @@ struct AxiWrite {
   uint64_t data;
 };
 
+struct AxiErrorBeat {
+  uint64_t cycle;    // transfer of the response or read beat
+  uint64_t address;  // burst address of a write, beat address of a read
+  unsigned resp;
+};
+
 class AxiMemory {
  public:
   AxiMemory(uint64_t seed, const uint64_t* cycle, ErrorLog* errors);
@@ -105,6 +111,8 @@ class AxiMemory {
   // Logs and figures
   std::vector<AxiWrite> write_log;
   std::vector<uint64_t> error_responses;  // cycles of SLVERR and DECERR write responses
+  std::vector<AxiErrorBeat> write_errors;  // the same responses with their bursts
+  std::vector<AxiErrorBeat> read_errors;   // read beats with SLVERR or DECERR
   uint64_t read_bursts = 0;
   uint64_t write_bursts = 0;
   int max_writes_outstanding = 0;
@@ -125,6 +133,7 @@ class AxiMemory {
   struct Response {
     uint64_t due;
     unsigned resp;
+    uint64_t address;
   };
   struct ReadBurst {
     uint64_t address;

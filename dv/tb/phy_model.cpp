@@ -46,7 +46,10 @@ void PhyModel::drive(PhyOut& out) {
 
   prepare_beat();
   out_cmd_ready_ = state_ == State::kIdle && trailing_left_ == 0;
-  if (out_cmd_ready_ && cmd_ready_probability < 1.0) {
+  if (out_cmd_ready_ && refusing_) {
+    out_cmd_ready_ = false;
+    idle_refusal_ = true;
+  } else if (out_cmd_ready_ && cmd_ready_probability < 1.0) {
     out_cmd_ready_ = rng_.chance(cmd_ready_probability);
     idle_refusal_ = !out_cmd_ready_;
   } else {
@@ -56,6 +59,24 @@ void PhyModel::drive(PhyOut& out) {
   out.data_valid = beat_offered_;
   out.data = beat_offered_ ? beat_data_ : 0;
   out.data_last = beat_offered_ && beat_last_;
+}
+
+// ----------------------------------------------------------------------------
+// Refused entries
+// ----------------------------------------------------------------------------
+void PhyModel::refuse_entries(int burst_number, int accepted) {
+  refuse_armed_ = true;
+  refusing_ = false;
+  refuse_burst_ = burst_number;
+  refuse_left_ = accepted;
+  if (burst_number < 0 && accepted <= 0) start_refusal();
+}
+
+void PhyModel::start_refusal() {
+  refusing_ = true;
+  refusal_start_cycle = *cycle_;
+  refusal_start_entry = entries.size();
+  refusal_cycles.clear();
 }
 
 // ----------------------------------------------------------------------------
@@ -105,8 +126,18 @@ void PhyModel::accept(uint32_t entry) {
       burst.row = die.register_row();
       burst.column = die.output_column();
       bursts.push_back(burst);
-      active_fault_ = static_cast<int>(bursts.size()) - 1 == fault_burst_ ? fault_
-                                                                           : LengthFault::kNone;
+      const int number = static_cast<int>(bursts.size()) - 1;
+      if (number == stall_part_burst_) {
+        stall_burst_ = number;
+        stall_beats_ = static_cast<int>(stall_part_ * beats_total_);
+      }
+      if (number == fault_part_burst_ &&
+          (fault_part_kind_ != LengthFault::kEarly || beats_total_ > 1)) {
+        fault_burst_ = number;
+        fault_ = fault_part_kind_;
+        fault_beat_ = 1 + static_cast<int>(fault_part_ * (beats_total_ - 1));
+      }
+      active_fault_ = number == fault_burst_ ? fault_ : LengthFault::kNone;
       break;
     }
     case RYG_PHY_WAIT:
@@ -118,6 +149,18 @@ void PhyModel::accept(uint32_t entry) {
       break;
     default:
       break;
+  }
+
+  // Count towards an armed refusal
+  if (refuse_armed_ && !refusing_) {
+    if (refuse_burst_ >= 0) {
+      if (kind == RYG_PHY_DOUT && static_cast<int>(bursts.size()) - 1 == refuse_burst_) {
+        refuse_burst_ = -1;
+        if (refuse_left_ <= 0) start_refusal();
+      }
+    } else if (--refuse_left_ <= 0) {
+      start_refusal();
+    }
   }
 }
 
@@ -175,11 +218,14 @@ void PhyModel::step(const PhyIn& in, bool in_reset) {
     state_ = State::kIdle;
     wait_left_ = 0;
     for (int target = 0; target < kTargets; ++target) (*dies_)[target].flushed();
+    refuse_armed_ = false;
+    refusing_ = false;
   }
 
   // Entry transfer
   const bool transfer = in.cmd_valid && out_cmd_ready_ && !in.flush && !in_reset;
   if (in.cmd_valid && idle_refusal_ && !in.flush && !in_reset) refused_cycles.push_back(*cycle_);
+  if (refusing_ && in.cmd_valid && !in.flush && !in_reset) refusal_cycles.push_back(*cycle_);
   if (state_ == State::kWait && wait_left_ > 0) --wait_left_;
   if (state_ == State::kDout && latency_left_ > 0) --latency_left_;
   if (transfer) accept(in.cmd_entry);

@@ -80,6 +80,28 @@ class PhyModel {
     stall_beats_ = beats;
   }
 
+  // As above, with the beat drawn as a fraction of the burst once its length
+  // is known. An early last flag needs a burst of two beats or more.
+  void stall_burst_part(int burst_number, double fraction) {
+    stall_part_burst_ = burst_number;
+    stall_part_ = fraction;
+  }
+  void inject_length_fault_part(int burst_number, LengthFault fault, double fraction) {
+    fault_part_burst_ = burst_number;
+    fault_part_kind_ = fault;
+    fault_part_ = fraction;
+  }
+
+  // Every entry is refused once `accepted` more entries have been accepted
+  // after the DOUT of burst_number, or from now with burst_number -1, until
+  // the next flush. A flush or reset before that disarms it.
+  void refuse_entries(int burst_number, int accepted);
+  bool refusal_armed() const { return refuse_armed_; }
+  bool refusing() const { return refusing_; }
+  uint64_t refusal_start_cycle = 0;   // the refusal began after this cycle's transfer
+  size_t refusal_start_entry = 0;     // entries logged when it began
+  std::vector<uint64_t> refusal_cycles;  // presented and refused while it lasted
+
   // Chance that an idle PHY accepts an entry in a cycle, 1 accepts at once
   double cmd_ready_probability = 1.0;
 
@@ -103,6 +125,7 @@ class PhyModel {
   void check_entry(uint32_t entry);
   void accept(uint32_t entry);
   void prepare_beat();
+  void start_refusal();
 
   Rng rng_;
   DieArray* dies_;
@@ -127,6 +150,15 @@ class PhyModel {
   LengthFault active_fault_ = LengthFault::kNone;
   int stall_burst_ = -1;
   int stall_beats_ = 0;
+  int stall_part_burst_ = -1;
+  double stall_part_ = 0.0;
+  int fault_part_burst_ = -1;
+  LengthFault fault_part_kind_ = LengthFault::kNone;
+  double fault_part_ = 0.0;
+  bool refuse_armed_ = false;
+  bool refusing_ = false;
+  int refuse_burst_ = -1;
+  int refuse_left_ = 0;
 
   bool last_flush_ = false;
   bool last_valid_ = false;
