@@ -646,8 +646,9 @@ Expected Model::run_job(const Descriptor& desc, const LevelEntry& level,
 }
 
 Expected Model::run_job_failed(const Descriptor& desc, const LevelEntry& level,
-                               const std::vector<PageObs>& pages, int status) {
-  return execute(desc, level, pages, status, true);
+                               const std::vector<PageObs>& pages, int status,
+                               bool set_acquired) {
+  return execute(desc, level, pages, status, set_acquired);
 }
 
 Expected Model::abort_job(const Descriptor& desc, const LevelEntry& level,
@@ -675,7 +676,9 @@ Expected Model::execute(const Descriptor& desc, const LevelEntry& level,
   HistSet hist;
   if (!bisecting && set_acquired) {
     const int set = next_set();
-    if (set < 0) {
+    if (set < 0 && ending == ENDING_FAILED && pages.empty()) {
+      // Failed while waiting for a set
+    } else if (set < 0) {
       expected.mismatch = "histogram job started with no FREE set";
     } else {
       expected.set_used = true;

@@ -304,8 +304,11 @@ class Model {
   // Job ended by PHY_TIMEOUT, PHY_LENGTH or AXI_READ_ERROR. The observations
   // hold only the reads that completed, and the last page may be partial.
   // AXI_WRITE_ERROR runs the whole job, as run_job does, under that status.
+  // A job that failed before it could take a set, because none was FREE or
+  // set_acquired is false, completes with no set.
   Expected run_job_failed(const Descriptor& desc, const LevelEntry& level,
-                          const std::vector<PageObs>& pages, int status);
+                          const std::vector<PageObs>& pages, int status,
+                          bool set_acquired = true);
 
   // Job that was running when ABORT was written. set_acquired tells whether
   // it had taken a set before the abort.

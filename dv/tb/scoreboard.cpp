@@ -177,7 +177,8 @@ void Scoreboard::note_block_reset() {
   burst_cursor_ = bench_.phy.bursts.size();
 }
 
-void Scoreboard::gather(const Ticket& ticket, JobReport& report, bool partial_allowed) {
+void Scoreboard::gather(const Ticket& ticket, JobReport& report, bool partial_allowed,
+                        uint64_t stop_cycle) {
   const ryg::Descriptor& desc = ticket.desc;
   const auto& entries = bench_.phy.entries;
   const auto& bursts = bench_.phy.bursts;
@@ -222,7 +223,8 @@ void Scoreboard::gather(const Ticket& ticket, JobReport& report, bool partial_al
     }
     const ReadEvent& event = bench_.dies.reads[static_cast<size_t>(burst.read)];
     const bool complete = burst.complete && !burst.flushed &&
-                          burst.beats.size() == static_cast<size_t>(burst.beats_asked);
+                          burst.beats.size() == static_cast<size_t>(burst.beats_asked) &&
+                          (stop_cycle == 0 || burst.last_cycle < stop_cycle);
     if (!complete) {
       if (!partial_allowed)
         fail(format("job %04x: DOUT of row %06x ended after %zu of %d beats", desc.job_id,
@@ -287,10 +289,11 @@ JobReport Scoreboard::finish(const JobOptions& options) {
     report.expected = options.ending == Ending::kAborted ? aborted_invalid_job(model_, desc)
                                                          : model_.invalid_job(desc);
   } else {
-    if (options.started) gather(ticket, report, options.ending != Ending::kNormal);
+    if (options.started)
+      gather(ticket, report, options.ending != Ending::kNormal, options.stop_cycle);
     if (options.ending == Ending::kFailed) {
       report.expected = model_.run_job_failed(desc, ticket.level, report.pages,
-                                              options.failed_status);
+                                              options.failed_status, options.set_acquired != 0);
     } else if (options.ending == Ending::kAborted) {
       bool acquired = options.set_acquired > 0;
       if (options.set_acquired < 0)
@@ -342,7 +345,7 @@ JobReport Scoreboard::finish(const JobOptions& options) {
                 desc.pages));
 
   if (ticket.valid && options.ending != Ending::kFlushed) {
-    compare_memory(ticket, report);
+    compare_memory(ticket, options, report);
     check_invariants(ticket, options, report);
     measure_gaps(ticket, report);
     if (options.ending == Ending::kNormal) check_level_changes(ticket, report);
@@ -360,14 +363,30 @@ JobReport Scoreboard::finish(const JobOptions& options) {
 // ----------------------------------------------------------------------------
 // Host memory
 // ----------------------------------------------------------------------------
-void Scoreboard::compare_memory(const Ticket& ticket, JobReport& report) {
+void Scoreboard::compare_memory(const Ticket& ticket, const JobOptions& options,
+                                JobReport& report) {
+  // Status field of the job record when it may differ from the completion
+  constexpr uint64_t kStatusField = 0xFull << 16;
+  const uint64_t record = ticket.desc.result_base + RYG_MEM_JOB_RECORD;
+  auto found = report.expected.mem.find(record);
+  if (found != report.expected.mem.end() && options.record_status >= 0)
+    found->second = (found->second & ~kStatusField) |
+                    (static_cast<uint64_t>(options.record_status & 0xF) << 16);
+  const uint64_t record_status = found == report.expected.mem.end()
+                                     ? 0
+                                     : found->second & kStatusField;
+
   const ryg::Expected& expected = report.expected;
   size_t wrong = 0, missing = 0;
   for (const auto& word : expected.mem) {
     const uint64_t address = word.first;
     expected_addresses_.insert(address);
     if (bench_.mem.written_since(address, ticket.push_cycle)) {
-      const std::string message = expected.check_word(address, bench_.mem.read(address));
+      uint64_t seen = bench_.mem.read(address);
+      if (address == record && options.record_status_alt >= 0 &&
+          (seen & kStatusField) == static_cast<uint64_t>(options.record_status_alt & 0xF) << 16)
+        seen = (seen & ~kStatusField) | record_status;
+      const std::string message = expected.check_word(address, seen);
       if (!message.empty() && ++wrong <= 8)
         fail(format("job %04x: %s", ticket.desc.job_id, message.c_str()));
     } else if (expected.mem_complete && !bench_.mem.write_failed(address)) {
@@ -482,10 +501,14 @@ void Scoreboard::check_invariants(const Ticket& ticket, const JobOptions& option
     if (full) check_sums(report.readback, "readback");
   }
 
-  // Histogram dump sums
-  if (full && desc.hist_dump && expected.set_used) {
+  // Histogram dump sums, when no burst of the dump got an error response
+  const uint64_t dump_base = desc.result_base + RYG_MEM_HIST_DUMP;
+  bool dump_stored = true;
+  for (int beat = 0; beat <= ryg::kBins && dump_stored; ++beat)
+    dump_stored = !bench_.mem.write_failed(dump_base + 8ull * beat);
+  if (full && desc.hist_dump && expected.set_used && dump_stored) {
     ryg::HistSet dump;
-    const uint64_t base = desc.result_base + RYG_MEM_HIST_DUMP;
+    const uint64_t base = dump_base;
     for (int bin = 0; bin < ryg::kBins; ++bin) {
       const uint64_t word = bench_.mem.read(base + 8ull * bin);
       dump.a[bin] = static_cast<uint32_t>(word);

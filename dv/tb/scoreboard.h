@@ -25,9 +25,12 @@ struct JobOptions {
   int failed_status = 0;       // with kFailed, and AXI_WRITE_ERROR with kNormal
   bool readback = true;        // read the set back through APB
   bool llr_registers = true;   // compare LLR_* with the model's latest run
-  int set_acquired = -1;       // aborted jobs, -1 takes "any DOUT started"
+  int set_acquired = -1;       // aborted jobs, -1 takes "any DOUT started"; failed jobs, 0 none
   bool started = true;         // the job reached its start template
   uint64_t limit = 4000000;    // cycles to wait for the completion
+  uint64_t stop_cycle = 0;     // a burst whose last beat is not before it did not complete
+  int record_status = -1;      // status in the job record, -1 as in the completion
+  int record_status_alt = -1;  // another status the job record may hold
 };
 
 struct ObservedRead {
@@ -107,8 +110,8 @@ class Scoreboard {
     uint64_t push_cycle = 0;
   };
 
-  void gather(const Ticket& ticket, JobReport& report, bool partial_allowed);
-  void compare_memory(const Ticket& ticket, JobReport& report);
+  void gather(const Ticket& ticket, JobReport& report, bool partial_allowed, uint64_t stop_cycle);
+  void compare_memory(const Ticket& ticket, const JobOptions& options, JobReport& report);
   void check_invariants(const Ticket& ticket, const JobOptions& options, JobReport& report);
   void measure_gaps(const Ticket& ticket, const JobReport& report);
   void check_level_changes(const Ticket& ticket, const JobReport& report);
