@@ -24,11 +24,68 @@ constexpr uint64_t kJobBudget = 250000;
 constexpr uint64_t kLargeJobBudget = 800000;
 constexpr uint64_t kResultArea = 0x1000000;
 
+// Error draws
+constexpr int kRestoreEntries = 8;           // level change of six entries, job end of two
+constexpr uint64_t kFlushLookBack = 16;
+constexpr uint64_t kFlushLookAhead = 24;
+constexpr uint64_t kAbortNear = 64;
+constexpr uint64_t kWriteErrorKnown = 8;     // cycles a write response needs to reach the status
+constexpr uint64_t kHaltedQuiet = 300;
+constexpr uint64_t kFlushCompleteBefore = 13;  // a read ending this early before a flush counts
+constexpr uint64_t kFlushDropWithin = 4;       // and one ending this close to it never does
+
 const char* const kVendors[] = {"vendor_a", "vendor_b", "vendor_c"};
 
 struct StreamOptions {
   bool aborts = false;
   bool resets = false;
+  double error_rate = 0.0;   // chance that a valid job draws an error
+  int jobs_min = 20;
+  int jobs_max = 40;
+};
+
+// ----------------------------------------------------------------------------
+// Errors drawn into the stream
+// ----------------------------------------------------------------------------
+enum class Fault { kStall, kRefuse, kRestoreEnd, kRestoreStart, kLengthEarly, kLengthLate };
+
+const char* fault_name(Fault fault) {
+  switch (fault) {
+    case Fault::kStall: return "phy_stall_in_burst";
+    case Fault::kRefuse: return "phy_entry_refused";
+    case Fault::kRestoreEnd: return "phy_restore_end";
+    case Fault::kRestoreStart: return "phy_restore_start";
+    case Fault::kLengthEarly: return "phy_length_early";
+    default: return "phy_length_late";
+  }
+}
+
+bool refuses(Fault fault) {
+  return fault == Fault::kRefuse || fault == Fault::kRestoreEnd || fault == Fault::kRestoreStart;
+}
+
+// One armed PHY fault, and what it did once it fired
+struct PhyPlan {
+  Fault fault = Fault::kStall;
+  int burst = -1;
+  uint64_t armed_cycle = 0;
+  bool closed = false;
+  bool fired = false;
+  bool landed = false;
+  uint64_t start_cycle = 0;
+  size_t start_entry = 0;
+  std::vector<uint64_t> refused;
+};
+
+enum ResultPart { kPartRecord, kPartDump, kPartRecords, kPartWindow };
+const char* const kPartNames[] = {"job_record", "hist_dump", "page_records", "window_dump"};
+
+struct ErrorDraw {
+  bool restore_start = false;
+  int write_part = -1;
+  bool write_decode = false;
+  bool read_error = false;
+  bool read_decode = false;
 };
 
 struct PendingJob {
@@ -37,6 +94,21 @@ struct PendingJob {
   bool histogram = false;
   int level_index = -1;
   uint64_t estimate = 0;
+  ErrorDraw draw;
+};
+
+// What ended a job, worked out from the PHY and AXI logs
+struct Outcome {
+  int status = 0;             // PHY_TIMEOUT, PHY_LENGTH or AXI_READ_ERROR, 0 for none
+  uint64_t event = 0;         // cycle of the stopping error
+  std::string kind;
+  bool refusal = false;
+  bool restore_start = false;
+  bool started = true;
+  uint64_t write_error = 0;   // first failing write response
+  uint64_t last_beat = 0;     // of the job's last whole burst
+  long first_entry = -1;      // entries of the job
+  long end_entry = -1;
 };
 
 std::string describe(const ryg::Descriptor& desc) {
@@ -62,7 +134,9 @@ class Stream {
         options_(options),
         readback_(env),
         counters_(env),
-        irq_rng_(mix_seed(env.seed, 0x697271)) {}
+        irq_rng_(mix_seed(env.seed, 0x697271)),
+        error_rng_(mix_seed(env.seed, 0x657272)),
+        readback_rng_(mix_seed(env.seed, 0x726462)) {}
 
   void run();
 
@@ -81,7 +155,7 @@ class Stream {
   void fit_budget(ryg::Descriptor& desc, bool limit_case);
   int pick_target(int level_index);
   void make_room();
-  void push(const ryg::Descriptor& desc);
+  void push(const ryg::Descriptor& desc, const ErrorDraw& draw = ErrorDraw());
   JobOptions options_for(size_t position) const;
   void finish_one();
   void finish_all();
@@ -91,8 +165,9 @@ class Stream {
   void random_actions();
   void maybe_release();
   void run_into_job();
-  void abort_now();
-  void check_aborted_record(const JobReport& report);
+  void abort_now(bool halted = false);
+  void check_aborted_record(const JobReport& report, const std::vector<int>& statuses,
+                            bool llr_expected);
   void reset_now();
 
   // Pending restore as the accepted PHY entries leave it
@@ -107,6 +182,30 @@ class Stream {
   // Interrupt causes of a quiet block and the irq pin
   void check_interrupts();
 
+  // Errors
+  bool errors() const { return options_.error_rate > 0.0; }
+  void set_watchdog();
+  ErrorDraw draw_error(ryg::Descriptor& desc);
+  bool arm_phy(Fault fault, const ryg::Descriptor& desc);
+  void draw_write_error(const ryg::Descriptor& desc, ErrorDraw& draw, bool record = true);
+  void draw_read_error(const ryg::Descriptor& desc, ErrorDraw& draw);
+  uint64_t reads_ahead(const ryg::Descriptor& desc) const;
+  void limit_holds(ryg::Descriptor& desc) const;
+  void settle_plans();
+  bool phy_fault_open();
+  uint64_t expiry(const PhyPlan& plan) const;
+  Outcome analyze(const PendingJob& job);
+  uint64_t read_cut(const PendingJob& job, const Outcome& outcome);
+  void job_entries(const PendingJob& job, long& start, size_t& end) const;
+  uint32_t pages_complete(const PendingJob& job, const std::vector<const PhyBurst*>& bursts) const;
+  uint64_t abort_cut(const PendingJob& job, uint64_t written);
+  void apply(const PendingJob& job, const Outcome& outcome, JobOptions& options);
+  void after_completion(const PendingJob& job, const Outcome& outcome, const JobReport& report,
+                        bool in_abort);
+  void check_restore_ahead(const JobReport& report);
+  bool abort_near(uint64_t cycle) const;
+  void print_error_tally() const;
+
   TestEnv& env_;
   Bench& bench_;
   Scoreboard& sb_;
@@ -120,6 +219,10 @@ class Stream {
 
   size_t restore_cursor_ = 0;
   bool restore_pending_ = false;
+  bool restore_unknown_ = false;   // entries moved it between a stop and its flush
+  int restore_target_ = -1;
+  int restore_index_ = -1;
+  bool restore_addr_next_ = false;
 
   uint64_t worst_abort_idle_ = 0;
   int aborts_ = 0;
@@ -136,7 +239,22 @@ class Stream {
   Rng irq_rng_;
   uint32_t irq_mask_ = 0;
   int completions_since_clear_ = 0;
-  uint64_t irq_stray_base_ = 0;
+  bool halts_since_clear_ = false;
+
+  // Error draws and their outcomes
+  Rng error_rng_;
+  Rng readback_rng_;
+  uint32_t watchdog_ = 0;
+  std::vector<PhyPlan> plans_;
+  std::vector<uint64_t> abort_cycles_;
+  struct RestoreCheck {
+    bool active = false;
+    bool pending = false;
+    int target = -1;
+    int index = -1;
+    uint64_t since = 0;
+  } restore_check_;
+  std::map<std::string, int> errors_;
 };
 
 // ----------------------------------------------------------------------------
@@ -188,9 +306,12 @@ void Stream::check_quiet() {
   env_.expect(!(state & busy) && RYG_STATUS_DESC_COUNT(state) == 0 &&
                   RYG_STATUS_COMP_COUNT(state) == 0,
               format("STATUS %08x with every job popped", state));
-  env_.expect(((state & RYG_STATUS_RESTORE_PEND) != 0) == restore_pending_,
-              format("RESTORE_PEND is %d, the accepted entries leave it %d",
-                     (state & RYG_STATUS_RESTORE_PEND) != 0, restore_pending_));
+  if (!restore_unknown_)
+    env_.expect(((state & RYG_STATUS_RESTORE_PEND) != 0) == restore_pending_,
+                format("RESTORE_PEND is %d, the accepted entries leave it %d",
+                       (state & RYG_STATUS_RESTORE_PEND) != 0, restore_pending_));
+  restore_pending_ = (state & RYG_STATUS_RESTORE_PEND) != 0;
+  restore_unknown_ = false;
   for (int set = 0; set < 2; ++set)
     env_.expect(static_cast<int>(RYG_STATUS_SET_STATE(state, set)) == sb_.model().set_state(set),
                 format("set %d in state %u, the model has %d", set,
@@ -209,13 +330,12 @@ void Stream::note_finished(const JobReport& report) {
 
 void Stream::check_interrupts() {
   const uint32_t causes = sb_.read(RYG_IRQ_STATUS);
-  const bool stray = bench_.phy.stray_beats_sent != irq_stray_base_;
+  // Interrupt causes and counters are cleared together, so the stray beats
+  // since the last counter clear decide STRAY
+  const bool stray = counters_.stray_beats() != 0;
   const uint32_t want = (completions_since_clear_ ? RYG_IRQ_COMPLETION : 0u) |
-                        (stray ? RYG_IRQ_STRAY : 0u);
-
-  // Beats between an abort and its flush may or may not count as stray
-  const uint32_t judged = counters_.stray_known() ? 0x1Fu : 0x1Fu & ~RYG_IRQ_STRAY;
-  sb_.check_equal("IRQ_STATUS of a quiet block", causes & judged, want & judged);
+                        (stray ? RYG_IRQ_STRAY : 0u) | (halts_since_clear_ ? RYG_IRQ_HALTED : 0u);
+  sb_.check_equal("IRQ_STATUS of a quiet block", causes & 0x1Fu, want);
   env_.expect(bench_.irq == ((causes & irq_mask_) != 0),
               format("irq is %d with IRQ_STATUS %02x and IRQ_MASK %02x", bench_.irq, causes,
                      irq_mask_));
@@ -225,7 +345,7 @@ void Stream::check_interrupts() {
   sb_.check_equal("IRQ_STATUS after the clear", sb_.read(RYG_IRQ_STATUS), 0);
   env_.expect(!bench_.irq, "irq high with IRQ_STATUS clear");
   completions_since_clear_ = 0;
-  irq_stray_base_ = bench_.phy.stray_beats_sent;
+  halts_since_clear_ = false;
   irq_mask_ = static_cast<uint32_t>(irq_rng_.range(0, 0x1F));
   sb_.write(RYG_IRQ_MASK, irq_mask_);
 }
@@ -238,8 +358,10 @@ void Stream::new_segment() {
   if (restore_pending_) {
     sb_.command(RYG_CMD_DISCARD_RESTORE);
     restore_pending_ = false;
+    restore_check_.active = false;
     env_.expect(!(env_.status() & RYG_STATUS_RESTORE_PEND), "DISCARD_RESTORE left it pending");
   }
+  bench_.mem.clear_error_ranges();
 
   vendor_ = kVendors[rng_.range(0, 2)];
   const int mode = static_cast<int>(rng_.range(0, 3));
@@ -248,6 +370,15 @@ void Stream::new_segment() {
   std::printf("segment: %s mode %d templates rotated by %d\n", vendor_.c_str(), mode, rotate_);
   shape_traffic();
   clear_counters();
+  if (errors()) {
+    watchdog_ = static_cast<uint32_t>(error_rng_.range(300, 1000));
+    set_watchdog();
+  }
+}
+
+void Stream::set_watchdog() {
+  sb_.write(RYG_WATCHDOG, watchdog_);
+  std::printf("watchdog %u cycles\n", watchdog_);
 }
 
 // Short jobs pushed without popping until every completion slot is taken
@@ -539,9 +670,10 @@ void Stream::make_room() {
   }
 }
 
-void Stream::push(const ryg::Descriptor& desc) {
+void Stream::push(const ryg::Descriptor& desc, const ErrorDraw& draw) {
   PendingJob job;
   job.desc = desc;
+  job.draw = draw;
   job.valid = sb_.model().descriptor_valid(desc, sb_.level_entry(desc));
   job.histogram = job.valid && desc.order != ryg::ORDER_BISECTING;
   job.level_index = ryg::level_table_index(desc.mode, desc.level);
@@ -617,11 +749,30 @@ void Stream::finish_one() {
     sb_.release_set(set);
     ++releases_;
   }
-  const JobReport report = sb_.finish(options_for(0));
+  if (!errors()) {
+    const JobReport report = sb_.finish(options_for(0));
+    ++statuses_[RYG_COMP_STATUS(report.comp_lo) & 7];
+    ++completions_since_clear_;
+    note_finished(report);
+    pending_.pop_front();
+    return;
+  }
+
+  // The ending follows from the errors that reached the job by the time it completed
+  const PendingJob current = job;
+  JobOptions options = options_for(0);
+  Outcome outcome;
+  if (current.valid) {
+    wait_head();
+    outcome = analyze(current);
+    apply(current, outcome, options);
+  }
+  const JobReport report = sb_.finish(options);
   ++statuses_[RYG_COMP_STATUS(report.comp_lo) & 7];
   ++completions_since_clear_;
   note_finished(report);
   pending_.pop_front();
+  if (current.valid) after_completion(current, outcome, report, false);
 }
 
 void Stream::finish_all() {
@@ -667,6 +818,10 @@ void Stream::run_into_job() {
       bench_.run(static_cast<uint64_t>(rng_.range(0, static_cast<int64_t>(span))));
       break;
   }
+
+  // Bins read just ahead of the abort or reset, from a generator of their own
+  // so that the stream's draws stay as they were
+  if (readback_rng_.chance(0.5)) readback_.sample(readback_rng_);
 }
 
 void Stream::random_actions() {
@@ -690,7 +845,7 @@ void Stream::random_actions() {
 // ----------------------------------------------------------------------------
 // Abort
 // ----------------------------------------------------------------------------
-void Stream::abort_now() {
+void Stream::abort_now(bool halted) {
   ++aborts_;
   const uint32_t before = env_.status();
   const size_t flushes_before = bench_.phy.flush_cycles.size();
@@ -698,6 +853,7 @@ void Stream::abort_now() {
   const uint64_t written = bench_.cycle;
   readback_.abort_written(written);
   counters_.abort_written(written);
+  abort_cycles_.push_back(written);
 
   // STATUS in the first cycle after the abort, then polled until idle
   uint64_t idle_after = 0;
@@ -734,16 +890,23 @@ void Stream::abort_now() {
                        static_cast<unsigned long long>(cycle + 1 - written)));
   }
   env_.expect(flushes <= 1, format("%zu flush cycles after one abort", flushes));
+  if (halted)
+    env_.expect(flushes == 1, format("%zu flush cycles after an abort of queued jobs behind a "
+                                     "halt",
+                                     flushes));
 
   // Completions: kept statuses first, then at most one ABORTED, then FLUSHED
   const uint32_t posted_before = RYG_STATUS_COMP_COUNT(before);
   uint32_t kept = 0;
   int phase = 0;
   bool aborted_seen = false;
+  bool halt_required = halted;
   while (!pending_.empty()) {
     const PendingJob job = pending_.front();
     const uint32_t lo = wait_head();
     const uint32_t code = RYG_COMP_STATUS(lo);
+    Outcome outcome;
+    if (errors() && job.valid && code != RYG_STATUS_FLUSHED) outcome = analyze(job);
     JobOptions options;
     if (code == RYG_STATUS_FLUSHED) {
       phase = 2;
@@ -763,19 +926,43 @@ void Stream::abort_now() {
       for (size_t k = sb_.entry_cursor(); k < bench_.phy.entries.size(); ++k)
         options.started = options.started || (bench_.phy.entries[k].kind == RYG_PHY_TIMING &&
                                                bench_.phy.entries[k].arg == kStartMarker);
+      if (outcome.status && outcome.event < written) options.stop_cycle = read_cut(job, outcome);
+      else if (job.valid) options.stop_cycle = abort_cut(job, written);
     } else {
       env_.expect(phase == 0, format("job %04x kept status %u behind an aborted or flushed job",
                                      job.desc.job_id, code));
       ++kept;
       options = options_for(0);
       options.readback = false;
+      if (errors() && job.valid) apply(job, outcome, options);
     }
     const JobReport report = sb_.finish(options);
     note_finished(report);
     ++statuses_[code & 7];
     ++completions_since_clear_;
     pending_.pop_front();
-    if (code == RYG_STATUS_ABORTED) check_aborted_record(report);
+    if (code == RYG_STATUS_ABORTED) {
+      // The record holds the status known when it was formed
+      std::vector<int> statuses = {RYG_STATUS_OK};
+      const bool stopped = outcome.status && outcome.event < written;
+      if (stopped) statuses = {outcome.status};
+      else if (outcome.write_error && outcome.write_error < written)
+        statuses.push_back(RYG_STATUS_AXI_WRITE_ERROR);
+      check_aborted_record(report, statuses, !stopped);
+      if (errors() && job.valid && (outcome.status || outcome.write_error)) {
+        ++errors_[(outcome.status ? outcome.kind : std::string("axi_write")) + "_then_aborted"];
+
+        // A restore that timed out before the abort had halted the queue
+        const bool in_restore = outcome.refusal && (outcome.restore_start ||
+                                                    report.expected.pages_done == job.desc.pages);
+        if (in_restore && outcome.event + 2 < written) {
+          halt_required = true;
+          halts_since_clear_ = true;
+        }
+      }
+    } else if (code != RYG_STATUS_FLUSHED && errors() && job.valid) {
+      after_completion(job, outcome, report, true);
+    }
 
     // A histogram job that reached a DOUT had taken its set
     if (code == RYG_STATUS_ABORTED && job.histogram && report.first_entry >= 0) {
@@ -801,23 +988,42 @@ void Stream::abort_now() {
   const bool at_abort = restore_pending_;
   track_restore(bench_.cycle);
   const bool pending = (env_.status() & RYG_STATUS_RESTORE_PEND) != 0;
+  const bool judged = at_abort == restore_pending_ && !restore_unknown_;
   std::printf("restore %s after the abort%s\n", pending ? "pending" : "not pending",
-              at_abort == restore_pending_ ? "" : ", not judged: an entry transferred after it");
-  if (at_abort == restore_pending_)
+              judged ? "" : ", not judged: an entry transferred after it");
+  if (judged)
     env_.expect(pending == restore_pending_,
                 format("RESTORE_PEND is %d after the abort, the accepted entries leave it %d",
                        pending, restore_pending_));
   restore_pending_ = pending;
+  restore_unknown_ = false;
+  restore_check_.active = false;
+
+  // A halted queue stays halted through an abort
+  if (errors()) {
+    const uint32_t state = env_.status();
+    env_.expect(!halt_required || (state & RYG_STATUS_HALTED),
+                format("STATUS %08x after an abort behind a restore timeout", state));
+    if (state & RYG_STATUS_HALTED) {
+      env_.expect(halts_since_clear_, format("STATUS %08x halted after an abort with no restore "
+                                             "timeout", state));
+      halts_since_clear_ = true;
+      sb_.command(RYG_CMD_RESUME);
+      std::printf("resume after the abort\n");
+    }
+  }
   if (pending && rng_.chance(0.5)) {
     sb_.command(RYG_CMD_DISCARD_RESTORE);
     restore_pending_ = false;
   }
+  counters_.check();
 }
 
 // A job record burst that had started when the abort came completes, and then
 // holds the status known when it was formed. The record is allowed, and its
 // identity, status and counts are checked.
-void Stream::check_aborted_record(const JobReport& report) {
+void Stream::check_aborted_record(const JobReport& report, const std::vector<int>& statuses,
+                                  bool llr_expected) {
   const ryg::Descriptor& desc = report.desc;
   const ryg::Expected& expected = report.expected;
   const uint64_t base = desc.result_base + RYG_MEM_JOB_RECORD;
@@ -826,14 +1032,18 @@ void Stream::check_aborted_record(const JobReport& report) {
 
   // The record is formed after the LLR pass, so that pass had finished
   const ryg::LlrResult& llr = expected.llr;
-  if (desc.llr)
+  if (desc.llr && llr_expected)
     sb_.check_equal(format("job %04x aborted with its job record written, valley_valid",
                            desc.job_id),
                     RYG_COMP_VALLEY_VALID(report.comp_hi), 1);
 
-  const uint64_t mask0 = 0xFFFFull | (0xFull << 16) | (0x1Full << 20) | (1ull << 25) |
-                         (0xFFFFull << 32);
-  const uint64_t want0 = (desc.job_id & 0xFFFFu) | (static_cast<uint64_t>(RYG_STATUS_OK) << 16) |
+  const uint64_t record0 = bench_.mem.read(base);
+  const int status = static_cast<int>((record0 >> 16) & 0xF);
+  if (std::find(statuses.begin(), statuses.end(), status) == statuses.end())
+    sb_.fail(format("job %04x aborted, job record status %d, expected %d%s", desc.job_id, status,
+                    statuses.front(), statuses.size() > 1 ? " or another known one" : ""));
+  const uint64_t mask0 = 0xFFFFull | (0x1Full << 20) | (1ull << 25) | (0xFFFFull << 32);
+  const uint64_t want0 = (desc.job_id & 0xFFFFu) |
                          (static_cast<uint64_t>(expected.set_index & 1) << 20) |
                          (static_cast<uint64_t>(expected.set_used) << 21) |
                          (static_cast<uint64_t>(expected.held) << 22) |
@@ -845,8 +1055,8 @@ void Stream::check_aborted_record(const JobReport& report) {
                          (static_cast<uint64_t>(expected.bisect_level & 0xFF) << 32);
   std::printf("job %04x: job record written by a burst that had started before the abort\n",
               desc.job_id);
-  sb_.check_equal(format("job %04x aborted, job record beat 0", desc.job_id),
-                  bench_.mem.read(base) & mask0, want0);
+  sb_.check_equal(format("job %04x aborted, job record beat 0", desc.job_id), record0 & mask0,
+                  want0);
   sb_.check_equal(format("job %04x aborted, job record beat 1", desc.job_id),
                   bench_.mem.read(base + 8) & 0xFFFFFFFFFFull, want1);
 
@@ -884,13 +1094,638 @@ void Stream::check_aborted_record(const JobReport& report) {
 }
 
 // ----------------------------------------------------------------------------
+// Error draws
+// ----------------------------------------------------------------------------
+uint64_t Stream::reads_ahead(const ryg::Descriptor& desc) const {
+  auto reads = [](const ryg::Descriptor& job) {
+    const uint64_t levels =
+        job.order == ryg::ORDER_BISECTING ? RYG_BISECT_LEVEL_SLOTS : job.levels;
+    return static_cast<uint64_t>(job.pages) * levels * job.repeat;
+  };
+  uint64_t total = reads(desc);
+  for (const PendingJob& job : pending_)
+    if (job.valid) total += reads(job.desc);
+  return total;
+}
+
+// At most one set is HELD or about to be, so that every histogram job finds a
+// FREE set. A job that fails while it waits for a set ends with none, which
+// the model does not follow.
+void Stream::limit_holds(ryg::Descriptor& desc) const {
+  if (!desc.hold || !sb_.model().descriptor_valid(desc, sb_.level_entry(desc))) return;
+  int held = 0;
+  for (int set = 0; set < 2; ++set) held += sb_.model().set_state(set) == ryg::SET_HELD;
+  for (const PendingJob& job : pending_) held += job.valid && job.desc.hold;
+  desc.hold = held == 0;
+}
+
+// Copies what a refusal did before the next one overwrites it, and closes
+// plans that can no longer fire
+void Stream::settle_plans() {
+  if (plans_.empty() || plans_.back().closed) return;
+  PhyPlan& plan = plans_.back();
+  const PhyModel& phy = bench_.phy;
+  if (!refuses(plan.fault)) {
+    plan.closed = static_cast<int>(phy.bursts.size()) > plan.burst;
+    return;
+  }
+  if (phy.refusing()) return;
+  if (!phy.refusal_armed()) {
+    plan.fired = plan.armed_cycle > 0 && phy.refusal_start_cycle >= plan.armed_cycle;
+    if (plan.fired) {
+      plan.start_cycle = phy.refusal_start_cycle;
+      plan.start_entry = phy.refusal_start_entry;
+      plan.refused = phy.refusal_cycles;
+    }
+    plan.closed = true;
+  }
+}
+
+bool Stream::phy_fault_open() {
+  settle_plans();
+  return !plans_.empty() && !plans_.back().closed;
+}
+
+bool Stream::arm_phy(Fault fault, const ryg::Descriptor& desc) {
+  PhyModel& phy = bench_.phy;
+  PhyPlan plan;
+  plan.fault = fault;
+  const int ahead = static_cast<int>(
+      error_rng_.range(0, static_cast<int64_t>(std::max<uint64_t>(1, reads_ahead(desc))) - 1));
+  plan.burst = static_cast<int>(phy.bursts.size()) + ahead;
+  const double part = error_rng_.uniform();
+  const int accepted = static_cast<int>(error_rng_.range(0, kRestoreEntries - 1));
+
+  switch (fault) {
+    case Fault::kStall: phy.stall_burst_part(plan.burst, part); break;
+    case Fault::kLengthEarly:
+      phy.inject_length_fault_part(plan.burst, LengthFault::kEarly, part);
+      break;
+    case Fault::kLengthLate:
+      phy.inject_length_fault_part(plan.burst, LengthFault::kLate, part);
+      break;
+    case Fault::kRefuse: phy.refuse_entries(plan.burst, accepted); break;
+    case Fault::kRestoreEnd: {
+      // The job runs alone, so its last burst is known
+      finish_all();
+      const uint32_t state = env_.status();
+      if ((state & RYG_STATUS_JOB_ACTIVE) || RYG_STATUS_DESC_COUNT(state) != 0) return false;
+      plan.burst = static_cast<int>(phy.bursts.size() + desc.pages * desc.levels * desc.repeat) - 1;
+      phy.refuse_entries(plan.burst, accepted);
+      break;
+    }
+    case Fault::kRestoreStart:
+      plan.burst = -1;
+      phy.refuse_entries(-1, accepted);
+      break;
+  }
+  plan.armed_cycle = bench_.cycle;
+  plans_.push_back(plan);
+  ++errors_[std::string("drawn_") + fault_name(fault)];
+  std::printf("error drawn: %s on burst %d, %d entries in, part %.3f\n", fault_name(fault),
+              plan.burst, accepted, part);
+  return true;
+}
+
+void Stream::draw_write_error(const ryg::Descriptor& desc, ErrorDraw& draw, bool record) {
+  const bool bisecting = desc.order == ryg::ORDER_BISECTING;
+  std::vector<int> parts;
+  if (record) parts.push_back(kPartRecord);
+  if (!bisecting && desc.hist_dump) parts.push_back(kPartDump);
+  if (desc.read_records) parts.push_back(kPartRecords);
+  if (desc.window) parts.insert(parts.end(), 2, kPartWindow);
+  if (parts.empty()) return;
+  draw.write_part = parts[static_cast<size_t>(
+      error_rng_.range(0, static_cast<int64_t>(parts.size()) - 1))];
+  draw.write_decode = error_rng_.chance(0.5);
+
+  const uint64_t base = desc.result_base;
+  const uint64_t window_bytes = desc.window ? RYG_MEM_WINDOW_BYTES : 0;
+  const uint64_t slots = (bisecting ? RYG_BISECT_LEVEL_SLOTS : desc.levels) * desc.repeat;
+  const uint64_t block_bytes =
+      window_bytes + (desc.read_records ? RYG_MEM_RECORD_BYTES * (1 + slots) : 0);
+  const uint64_t page = static_cast<uint64_t>(error_rng_.range(0, desc.pages - 1));
+  const uint64_t block = base + RYG_MEM_PAGE_BLOCKS + page * block_bytes;
+  uint64_t address = 0;
+  switch (draw.write_part) {
+    case kPartRecord:
+      address = base + RYG_MEM_JOB_RECORD + 8 * error_rng_.range(0, RYG_MEM_JOB_RECORD_BEATS - 1);
+      break;
+    case kPartDump:
+      address = base + RYG_MEM_HIST_DUMP + 8 * error_rng_.range(0, RYG_MEM_HIST_DUMP_BEATS - 1);
+      break;
+    case kPartRecords: {
+      // Bisecting pages always read their first level
+      const int64_t last = bisecting ? desc.repeat : static_cast<int64_t>(slots);
+      address = block + window_bytes + RYG_MEM_RECORD_BYTES * error_rng_.range(0, last) +
+                8 * error_rng_.range(0, 7);
+      break;
+    }
+    default:
+      address = block + 8 * error_rng_.range(0, RYG_MEM_WINDOW_BYTES / 8 - 1);
+      break;
+  }
+  bench_.mem.add_error_range(address, address + 7, true, false, draw.write_decode);
+  ++errors_[format("drawn_axi_write_%s_%s", draw.write_decode ? "decerr" : "slverr",
+                   kPartNames[draw.write_part])];
+  std::printf("error drawn: write %s at %llx in the %s of job %04x\n",
+              draw.write_decode ? "DECERR" : "SLVERR", static_cast<unsigned long long>(address),
+              kPartNames[draw.write_part], desc.job_id);
+}
+
+void Stream::draw_read_error(const ryg::Descriptor& desc, ErrorDraw& draw) {
+  draw.read_error = true;
+  draw.read_decode = error_rng_.chance(0.5);
+  const uint64_t page = static_cast<uint64_t>(error_rng_.range(0, desc.pages - 1));
+  const uint64_t word = static_cast<uint64_t>(error_rng_.range(0, 2 * desc.page_beats - 1));
+  const uint64_t address = desc.ref_base + page * desc.ref_stride + 8 * word;
+  bench_.mem.add_error_range(address, address + 7, false, true, draw.read_decode);
+  ++errors_[format("drawn_axi_read_%s", draw.read_decode ? "decerr" : "slverr")];
+  std::printf("error drawn: read %s at %llx, page %llu of job %04x\n",
+              draw.read_decode ? "DECERR" : "SLVERR", static_cast<unsigned long long>(address),
+              static_cast<unsigned long long>(page), desc.job_id);
+}
+
+ErrorDraw Stream::draw_error(ryg::Descriptor& desc) {
+  ErrorDraw draw;
+  if (!errors() || !error_rng_.chance(options_.error_rate)) return draw;
+  if (!sb_.model().descriptor_valid(desc, sb_.level_entry(desc))) return draw;
+  const bool histogram = desc.order != ryg::ORDER_BISECTING;
+  const bool phy_free = !phy_fault_open();
+  bool placed = false;
+  if (desc.classify && error_rng_.chance(0.3)) {
+    // The job record is kept clear of a second error here, because it tells
+    // which read the flush left in doubt
+    draw_read_error(desc, draw);
+    if (error_rng_.chance(0.15)) draw_write_error(desc, draw, false);
+    return draw;
+  }
+  const int pick = static_cast<int>(error_rng_.range(0, 99));
+
+  if (pick < 13 && phy_free) {
+    placed = arm_phy(Fault::kStall, desc);
+  } else if (pick < 26 && phy_free) {
+    placed = arm_phy(Fault::kRefuse, desc);
+  } else if (pick < 36 && phy_free && histogram) {
+    placed = arm_phy(Fault::kRestoreEnd, desc);
+  } else if (pick < 48 && phy_free && (restore_pending_ || restore_unknown_)) {
+    // A pending restore ahead of a job that runs alone. The job bisects,
+    // because the specification leaves open whether a histogram job whose
+    // start restore times out has taken a set.
+    finish_all();
+    const uint32_t state = env_.status();
+    if ((state & RYG_STATUS_RESTORE_PEND) && !(state & RYG_STATUS_JOB_ACTIVE) &&
+        RYG_STATUS_DESC_COUNT(state) == 0) {
+      ryg::Descriptor search = desc;
+      search.order = ryg::ORDER_BISECTING;
+      search.window = search.hist_dump = search.classify = search.llr = search.hold = false;
+      search.start = static_cast<int>(
+          error_rng_.range(env_.profile.min_offset, env_.profile.max_offset));
+      search.step = static_cast<uint32_t>(error_rng_.range(1, 255));
+      search.bisect_target = static_cast<uint32_t>(error_rng_.range(0, 64 * desc.page_beats));
+      if (sb_.model().descriptor_valid(search, sb_.level_entry(search))) {
+        desc = search;
+        draw.restore_start = arm_phy(Fault::kRestoreStart, desc);
+        placed = draw.restore_start;
+      }
+    }
+  } else if (pick < 58 && phy_free) {
+    placed = arm_phy(Fault::kLengthEarly, desc);
+  } else if (pick < 68 && phy_free) {
+    placed = arm_phy(Fault::kLengthLate, desc);
+  }
+  if (!placed || error_rng_.chance(0.15)) draw_write_error(desc, draw);
+  return draw;
+}
+
+// ----------------------------------------------------------------------------
+// Outcome of a job from the logs
+// ----------------------------------------------------------------------------
+// The watchdog counts the cycles with a presented entry refused after the
+// latest accepted entry or beat, and expires on the WATCHDOG-th of them
+uint64_t Stream::expiry(const PhyPlan& plan) const {
+  uint64_t restart = plan.start_cycle;
+  const auto& bursts = bench_.phy.bursts;
+  for (auto burst = bursts.rbegin(); burst != bursts.rend(); ++burst)
+    if (static_cast<size_t>(burst->entry) < plan.start_entry) {
+      restart = std::max(restart, burst->last_cycle);
+      break;
+    }
+  uint32_t count = 0;
+  for (uint64_t cycle : plan.refused)
+    if (cycle > restart && ++count == watchdog_) return cycle;
+  return 0;
+}
+
+// Entries of the job, from its start marker to the next one
+void Stream::job_entries(const PendingJob& job, long& start, size_t& end) const {
+  const auto& entries = bench_.phy.entries;
+  start = -1;
+  end = entries.size();
+  for (size_t index = sb_.entry_cursor(); index < entries.size(); ++index)
+    if (entries[index].kind == RYG_PHY_TIMING && entries[index].arg == kStartMarker &&
+        entries[index].target == static_cast<int>(job.desc.target)) {
+      start = static_cast<long>(index);
+      break;
+    }
+  if (start < 0) return;
+  for (size_t index = static_cast<size_t>(start) + 1; index < entries.size(); ++index)
+    if (entries[index].kind == RYG_PHY_TIMING && entries[index].arg == kStartMarker) {
+      end = index;
+      break;
+    }
+}
+
+// Pages whose last read is among the given whole bursts of a job
+uint32_t Stream::pages_complete(const PendingJob& job,
+                                const std::vector<const PhyBurst*>& bursts) const {
+  const ryg::Descriptor& desc = job.desc;
+  if (desc.order != ryg::ORDER_BISECTING)
+    return static_cast<uint32_t>(bursts.size() / (static_cast<size_t>(desc.levels) * desc.repeat));
+  const ryg::LevelEntry level = sb_.level_entry(desc);
+  const uint64_t invert = level.polarity ? ~0ull : 0ull;
+  uint32_t pages = 0;
+  std::vector<int> offsets;
+  std::vector<uint32_t> conducting;
+  for (size_t index = 0; index < bursts.size(); ++index) {
+    const ReadEvent& read = bench_.dies.reads[static_cast<size_t>(bursts[index]->read)];
+    uint32_t count = 0;
+    for (uint64_t beat : bursts[index]->beats)
+      count += static_cast<uint32_t>(__builtin_popcountll(beat ^ invert));
+    offsets.push_back(read.offset);
+    conducting.push_back(count);
+    const bool page_end =
+        index + 1 == bursts.size() ||
+        bench_.dies.reads[static_cast<size_t>(bursts[index + 1]->read)].row != read.row;
+    if (!page_end) continue;
+    int next = 0;
+    if (!ryg::Model::bisect_next(desc, level, offsets, conducting, next)) ++pages;
+    offsets.clear();
+    conducting.clear();
+  }
+  return pages;
+}
+
+// Reads an abort leaves counted, by the flush rule of the reads that end
+// near it. A page-ending read in doubt is settled by the completion's
+// pages_done, which is the one place an aborted job shows it.
+uint64_t Stream::abort_cut(const PendingJob& job, uint64_t written) {
+  uint64_t flush = 0;
+  for (uint64_t cycle : bench_.phy.flush_cycles)
+    if (cycle + 1 >= written) {
+      flush = cycle;
+      break;
+    }
+  if (flush < kFlushCompleteBefore) return 0;
+  long start = -1;
+  size_t end = 0;
+  job_entries(job, start, end);
+  if (start < 0) return 0;
+
+  std::vector<const PhyBurst*> sure;
+  const PhyBurst* open = nullptr;
+  for (const PhyBurst& burst : bench_.phy.bursts) {
+    if (burst.entry < start || static_cast<size_t>(burst.entry) >= end) continue;
+    if (!burst.complete || burst.flushed ||
+        burst.beats.size() != static_cast<size_t>(burst.beats_asked))
+      continue;
+    if (burst.last_cycle + kFlushCompleteBefore <= flush) sure.push_back(&burst);
+    else if (burst.last_cycle + kFlushDropWithin < flush) open = &burst;
+  }
+  const uint64_t cut = flush + 1 - kFlushCompleteBefore;
+  if (!open) return cut;
+  const uint32_t without = pages_complete(job, sure);
+  sure.push_back(open);
+  const uint32_t with = pages_complete(job, sure);
+  const uint32_t seen = RYG_COMP_PAGES(sb_.read(RYG_COMP_HI));
+  ++tally_["abort_read_left_open_by_the_flush"];
+  return seen == with && seen != without ? flush - kFlushDropWithin : cut;
+}
+
+Outcome Stream::analyze(const PendingJob& job) {
+  Outcome outcome;
+  const ryg::Descriptor& desc = job.desc;
+  const auto& entries = bench_.phy.entries;
+  const auto& bursts = bench_.phy.bursts;
+
+  long start = -1;
+  size_t end = entries.size();
+  job_entries(job, start, end);
+  outcome.started = start >= 0;
+  outcome.first_entry = start;
+  outcome.end_entry = static_cast<long>(end);
+  auto inside = [&](long index) {
+    return start >= 0 && index >= start && static_cast<size_t>(index) < end;
+  };
+  for (const PhyBurst& burst : bursts)
+    if (inside(burst.entry) && burst.complete)
+      outcome.last_beat = std::max(outcome.last_beat, burst.last_cycle);
+
+  auto candidate = [&](int status, uint64_t event, const std::string& kind) {
+    if (event == 0 || (outcome.status && event >= outcome.event)) return false;
+    outcome.status = status;
+    outcome.event = event;
+    outcome.kind = kind;
+    outcome.refusal = false;
+    outcome.restore_start = false;
+    return true;
+  };
+
+  // PHY faults
+  settle_plans();
+  for (PhyPlan& plan : plans_) {
+    if (plan.landed) continue;
+    if (!refuses(plan.fault)) {
+      if (plan.burst < 0 || static_cast<size_t>(plan.burst) >= bursts.size()) continue;
+      const PhyBurst& burst = bursts[static_cast<size_t>(plan.burst)];
+      if (!inside(burst.entry)) continue;
+      plan.landed = true;
+      if (plan.fault == Fault::kStall) {
+        if (burst.complete) continue;
+        const uint64_t quiet_from =
+            burst.beats.empty() ? entries[static_cast<size_t>(burst.entry)].cycle
+                                : burst.last_cycle;
+        candidate(RYG_STATUS_PHY_TIMEOUT, quiet_from + watchdog_, fault_name(plan.fault));
+      } else if (burst.fault_cycle != 0) {
+        candidate(RYG_STATUS_PHY_LENGTH, burst.fault_cycle, fault_name(plan.fault));
+      }
+      continue;
+    }
+    if (!plan.fired) continue;
+    const bool mine = plan.fault == Fault::kRestoreStart
+                          ? job.draw.restore_start &&
+                                (start < 0 || plan.start_entry <= static_cast<size_t>(start))
+                          : start >= 0 && plan.start_entry > static_cast<size_t>(start) &&
+                                plan.start_entry <= end;
+    if (!mine) continue;
+    plan.landed = true;
+    if (candidate(RYG_STATUS_PHY_TIMEOUT, expiry(plan), fault_name(plan.fault))) {
+      outcome.refusal = true;
+      outcome.restore_start = plan.fault == Fault::kRestoreStart;
+    }
+  }
+
+  // Class-map reads and result writes
+  const AxiMemory& mem = bench_.mem;
+  if (desc.classify) {
+    const uint64_t first = desc.ref_base;
+    const uint64_t last = first + static_cast<uint64_t>(desc.pages) * desc.ref_stride;
+    for (const AxiErrorBeat& beat : mem.read_errors)
+      if (beat.address >= first && beat.address < last) {
+        candidate(RYG_STATUS_AXI_READ_ERROR, beat.cycle,
+                  format("axi_read_%s", beat.resp == 3 ? "decerr" : "slverr"));
+        break;
+      }
+  }
+  for (const AxiErrorBeat& response : mem.write_errors)
+    if (response.address >= desc.result_base &&
+        response.address < desc.result_base + kResultArea) {
+      outcome.write_error = response.cycle;
+      break;
+    }
+  if (outcome.status || outcome.write_error)
+    std::printf("job %04x: %s%s%s\n", desc.job_id,
+                outcome.status ? format("%s in cycle %llu", outcome.kind.c_str(),
+                                        static_cast<unsigned long long>(outcome.event)).c_str()
+                               : "",
+                outcome.status && outcome.write_error ? ", " : "",
+                outcome.write_error ? format("write error response in cycle %llu",
+                                             static_cast<unsigned long long>(outcome.write_error))
+                                          .c_str()
+                                    : "");
+  return outcome;
+}
+
+// Reads that complete before a stop. After a length error they are the reads
+// that end before the faulty beat. Otherwise the flush cycle decides: a read
+// whose last beat came 13 or more cycles before it completes, one 4 or fewer
+// cycles before is dropped, and one in between may go either way. The job
+// record's reads_done tells which, since only one read fits in that window.
+uint64_t Stream::read_cut(const PendingJob& job, const Outcome& outcome) {
+  if (outcome.status == RYG_STATUS_PHY_LENGTH || outcome.status == 0) return outcome.event;
+  uint64_t flush = 0;
+  for (uint64_t cycle : bench_.phy.flush_cycles)
+    if (cycle + kFlushLookBack >= outcome.event) {
+      flush = cycle;
+      break;
+    }
+  if (flush < kFlushCompleteBefore) return outcome.event;
+
+  uint32_t sure = 0;
+  int open = 0;
+  for (const PhyBurst& burst : bench_.phy.bursts) {
+    if (burst.entry < outcome.first_entry || burst.entry >= outcome.end_entry) continue;
+    if (!burst.complete || burst.flushed ||
+        burst.beats.size() != static_cast<size_t>(burst.beats_asked))
+      continue;
+    if (burst.last_cycle + kFlushCompleteBefore <= flush) ++sure;
+    else if (burst.last_cycle + kFlushDropWithin < flush) ++open;
+  }
+  const uint64_t cut = flush + 1 - kFlushCompleteBefore;
+  if (!open) return cut;
+  ++errors_["read_left_open_by_the_flush"];
+  const uint64_t beat1 = job.desc.result_base + RYG_MEM_JOB_RECORD + 8;
+  if (bench_.mem.write_cycle(beat1) == 0) return cut;
+  const uint32_t reads_done = static_cast<uint32_t>(bench_.mem.read(beat1));
+  std::printf("job %04x: a read ended between 5 and 12 cycles before the flush, the record "
+              "counts %u reads against %u sure ones\n",
+              job.desc.job_id, reads_done, sure);
+  return reads_done > sure ? flush + 1 - kFlushDropWithin - 1 : cut;
+}
+
+void Stream::apply(const PendingJob& job, const Outcome& outcome, JobOptions& options) {
+  if (outcome.status) {
+    options.ending = Ending::kFailed;
+    options.failed_status = outcome.status;
+    options.stop_cycle = read_cut(job, outcome);
+    options.started = outcome.started;
+    return;
+  }
+  if (!outcome.write_error) return;
+
+  // The job record is formed after the last read and before its first burst
+  // is complete. A failing response between the two may or may not show in it.
+  options.failed_status = RYG_STATUS_AXI_WRITE_ERROR;
+  if (outcome.write_error + kWriteErrorKnown < outcome.last_beat) {
+    ++errors_["record_shows_write_error"];
+    return;
+  }
+  const uint64_t formed_by = bench_.mem.write_cycle(job.desc.result_base + RYG_MEM_JOB_RECORD);
+  options.record_status = RYG_STATUS_OK;
+  if (formed_by == 0 || outcome.write_error <= formed_by)
+    options.record_status_alt = RYG_STATUS_AXI_WRITE_ERROR;
+  ++errors_[options.record_status_alt < 0 ? "record_shows_ok" : "record_status_open"];
+}
+
+bool Stream::abort_near(uint64_t cycle) const {
+  for (uint64_t written : abort_cycles_)
+    if (written + kAbortNear >= cycle && written <= cycle + kAbortNear) return true;
+  return false;
+}
+
+// ----------------------------------------------------------------------------
+// Checks after a job that met an error
+// ----------------------------------------------------------------------------
+void Stream::after_completion(const PendingJob& job, const Outcome& outcome,
+                              const JobReport& report, bool in_abort) {
+  const ryg::Descriptor& desc = job.desc;
+  const auto& flushes = bench_.phy.flush_cycles;
+  if (report.first_entry >= 0) check_restore_ahead(report);
+  if (!outcome.status && !outcome.write_error) return;
+
+  // Tally
+  std::string kind = outcome.status ? outcome.kind : std::string("axi_write_only");
+  const bool halt = outcome.refusal &&
+                    (outcome.restore_start || report.expected.pages_done == desc.pages);
+  if (outcome.refusal && !outcome.restore_start)
+    kind = halt ? "phy_timeout_in_restore_end" : "phy_timeout_on_entry";
+  ++errors_[kind];
+  if (outcome.status && outcome.write_error) ++errors_["write_error_with_" + kind];
+  if (job.draw.write_part >= 0 && outcome.write_error)
+    ++errors_[format("axi_write_%s_%s", job.draw.write_decode ? "decerr" : "slverr",
+                     kPartNames[job.draw.write_part])];
+  if (in_abort) ++errors_[kind + "_before_abort"];
+  if (!outcome.status) return;
+
+  // One flush within 8 cycles of the event
+  const uint64_t event = outcome.event;
+  uint64_t flush = 0;
+  size_t near = 0;
+  for (uint64_t cycle : flushes) {
+    if (cycle + kFlushLookBack < event || cycle > event + kFlushLookAhead) continue;
+    ++near;
+    if (!flush) flush = cycle;
+  }
+  std::printf("job %04x: %s in cycle %llu, flush in cycle %llu%s\n", desc.job_id,
+              outcome.kind.c_str(), static_cast<unsigned long long>(event),
+              static_cast<unsigned long long>(flush), halt ? ", queue halts" : "");
+  if (!abort_near(event)) {
+    env_.expect(near == 1, format("job %04x: %zu flush cycles around the %s in cycle %llu",
+                                  desc.job_id, near, outcome.kind.c_str(),
+                                  static_cast<unsigned long long>(event)));
+    env_.expect(flush >= event && flush <= event + kFlushAfterEvent,
+                format("job %04x: flush in cycle %llu, %s in cycle %llu", desc.job_id,
+                       static_cast<unsigned long long>(flush), outcome.kind.c_str(),
+                       static_cast<unsigned long long>(event)));
+  }
+
+  // Pending restore as the stop left it. Entries that transfer between the
+  // stop and the flush are not judged, as after an abort.
+  track_restore(event);
+  const bool at_stop = restore_pending_;
+  track_restore(flush ? flush : event + kFlushAfterEvent);
+  if (restore_pending_ != at_stop || restore_unknown_) {
+    restore_unknown_ = true;
+    restore_check_.active = false;
+    std::printf("job %04x: restore not judged, an entry transferred after the stop\n",
+                desc.job_id);
+  } else {
+    restore_check_.active = true;
+    restore_check_.pending = restore_pending_;
+    restore_check_.target = restore_target_;
+    restore_check_.index = restore_index_;
+    restore_check_.since = flush ? flush : event;
+  }
+
+  // Halt after a restore timeout, then resume
+  const uint32_t state = env_.status();
+  if (halt) {
+    ++errors_["halted"];
+    halts_since_clear_ = true;
+    env_.expect((state & RYG_STATUS_HALTED) && (state & RYG_STATUS_RESTORE_PEND),
+                format("job %04x: STATUS %08x after a restore timeout", desc.job_id, state));
+    env_.expect(sb_.read(RYG_IRQ_STATUS) & RYG_IRQ_HALTED,
+                format("job %04x: IRQ_STATUS.HALTED clear after a restore timeout", desc.job_id));
+    if (in_abort) return;
+    if (!pending_.empty()) {
+      const size_t entries = bench_.phy.entries.size();
+      bench_.run(kHaltedQuiet);
+      env_.expect(bench_.phy.entries.size() == entries, "PHY entries while the queue is halted");
+
+      // An abort flushes the queued jobs and leaves the queue halted
+      if (options_.aborts && error_rng_.chance(0.3)) {
+        ++errors_["abort_while_halted"];
+        abort_now(true);
+        return;
+      }
+    }
+    sb_.command(RYG_CMD_RESUME);
+    env_.expect(!(env_.status() & RYG_STATUS_HALTED), "HALTED set after RESUME");
+    return;
+  }
+  if (state & RYG_STATUS_HALTED) {
+    env_.expect(false, format("job %04x: STATUS %08x halted after a %s outside a restore",
+                              desc.job_id, state, outcome.kind.c_str()));
+    if (!in_abort) sb_.command(RYG_CMD_RESUME);
+  } else if (!in_abort && pending_.empty() && !restore_unknown_) {
+    env_.expect(((state & RYG_STATUS_RESTORE_PEND) != 0) == restore_pending_,
+                format("job %04x: RESTORE_PEND is %d after the error, the accepted entries "
+                       "leave it %d",
+                       desc.job_id, (state & RYG_STATUS_RESTORE_PEND) != 0, restore_pending_));
+  }
+}
+
+// The first job to start after an error runs the pending restore ahead of its
+// own start template, and no level change when none is pending
+void Stream::check_restore_ahead(const JobReport& report) {
+  if (!restore_check_.active) return;
+  restore_check_.active = false;
+  const auto& entries = bench_.phy.entries;
+  const uint64_t start_cycle = entries[static_cast<size_t>(report.first_entry)].cycle;
+  std::vector<FeatureEvent> ahead;
+  for (const FeatureEvent& feature : bench_.dies.features)
+    if (feature.cycle > restore_check_.since && feature.cycle < start_cycle)
+      ahead.push_back(feature);
+  const uint32_t id = report.desc.job_id;
+  ++errors_[restore_check_.pending ? "restore_run_by_next_job" : "no_restore_for_next_job"];
+  if (!restore_check_.pending) {
+    env_.expect(ahead.empty(), format("job %04x: %zu level changes ahead of its start with no "
+                                      "restore pending",
+                                      id, ahead.size()));
+    return;
+  }
+  env_.expect(ahead.size() == 1, format("job %04x: %zu level changes ahead of its start, "
+                                        "expected the pending restore",
+                                        id, ahead.size()));
+  if (ahead.empty()) return;
+  const FeatureEvent& restore = ahead.back();
+  env_.expect(restore.target == restore_check_.target &&
+                  restore.level_index == restore_check_.index && restore.offset == 0,
+              format("job %04x: restore set target %d entry %d to %d, expected target %d "
+                     "entry %d to 0",
+                     id, restore.target, restore.level_index, restore.offset,
+                     restore_check_.target, restore_check_.index));
+  bool end_template = false;
+  for (int index = report.first_entry - 1; index >= 0 && !end_template; --index) {
+    const PhyEntry& entry = entries[static_cast<size_t>(index)];
+    if (entry.cycle <= restore.cycle) break;
+    end_template = entry.kind == RYG_PHY_TIMING && entry.arg == kEndMarker &&
+                   entry.target == restore_check_.target;
+  }
+  env_.expect(end_template, format("job %04x: restore without the job-end template", id));
+}
+
+void Stream::print_error_tally() const {
+  std::string line;
+  for (const auto& entry : errors_) line += format(" %s %d", entry.first.c_str(), entry.second);
+  std::printf("errors reached:%s\n", line.c_str());
+}
+
+// ----------------------------------------------------------------------------
 // rst_n alone, in mid-traffic
 // ----------------------------------------------------------------------------
 void Stream::reset_now() {
   ++resets_;
   sb_.check_equal("CNT_STALL before the reset", sb_.read(RYG_CNT_STALL), 0);
-  for (const PendingJob& job : pending_)
+  for (const PendingJob& job : pending_) {
     sb_.allow_writes(job.desc.result_base, job.desc.result_base + kResultArea - 1);
+    if (job.draw.write_part >= 0 || job.draw.read_error) ++errors_["axi_error_drawn_then_reset"];
+  }
+  if (errors()) {
+    settle_plans();
+    if (bench_.phy.refusing() || bench_.phy.refusal_armed()) ++errors_["phy_refusal_then_reset"];
+    else if (phy_fault_open()) ++errors_["phy_fault_armed_at_reset"];
+  }
   std::printf("reset in cycle %llu with %zu jobs pending, DOUT %s, %d writes outstanding\n",
               static_cast<unsigned long long>(bench_.cycle), pending_.size(),
               bench_.phy.in_dout() ? "running" : "idle", bench_.mem.writes_outstanding());
@@ -909,11 +1744,13 @@ void Stream::reset_now() {
                      static_cast<unsigned long long>(bench_.apb.last_wait_states)));
   sb_.note_block_reset();
   restore_pending_ = false;
+  restore_unknown_ = false;
+  restore_check_.active = false;
   restore_cursor_ = bench_.phy.entries.size();
+  halts_since_clear_ = false;
   readback_.block_reset();
   counters_.block_reset();
   completions_since_clear_ = 0;
-  irq_stray_base_ = bench_.phy.stray_beats_sent;
 
   // Reset values
   sb_.check_equal("STATUS after reset", env_.status(), 0);
@@ -934,6 +1771,7 @@ void Stream::reset_now() {
 
   env_.configure(vendor_, env_.mode, rotate_);
   sb_.write(RYG_IRQ_MASK, irq_mask_);
+  if (errors()) set_watchdog();
 }
 
 // ----------------------------------------------------------------------------
@@ -946,7 +1784,15 @@ void Stream::track_restore(uint64_t until_cycle) {
   for (; restore_cursor_ < entries.size() && entries[restore_cursor_].cycle <= until_cycle;
        ++restore_cursor_) {
     const PhyEntry& entry = entries[restore_cursor_];
-    if (entry.kind == RYG_PHY_CMD && entry.arg == env_.profile.feature_cmd) restore_pending_ = true;
+    if (restore_addr_next_ && entry.kind == RYG_PHY_ADDR)
+      restore_index_ = static_cast<int>(entry.arg) - env_.profile.feature_addr_base;
+    restore_addr_next_ = false;
+    if (entry.kind == RYG_PHY_CMD && entry.arg == env_.profile.feature_cmd) {
+      restore_pending_ = true;
+      restore_unknown_ = false;
+      restore_target_ = entry.target;
+      restore_addr_next_ = true;
+    }
     if (entry.kind == RYG_PHY_TIMING && entry.arg == kEndMarker) restore_pending_ = false;
   }
 }
@@ -959,7 +1805,7 @@ void Stream::run() {
   sb_.gap_excludes_phy_refusals = true;
   env_.start();
   restore_cursor_ = bench_.phy.entries.size();
-  jobs_total_ = static_cast<int>(rng_.range(20, 40));
+  jobs_total_ = static_cast<int>(rng_.range(options_.jobs_min, options_.jobs_max));
   std::printf("stream of %d jobs, aborts %s, resets %s\n", jobs_total_,
               options_.aborts ? "on" : "off", options_.resets ? "on" : "off");
 
@@ -976,8 +1822,10 @@ void Stream::run() {
       fit_budget(desc, limit_case);
       desc.target = static_cast<uint32_t>(
           pick_target(ryg::level_table_index(desc.mode, desc.level)));
+      if (errors()) limit_holds(desc);
+      const ErrorDraw draw = draw_error(desc);
       make_room();
-      push(desc);
+      push(desc, draw);
       random_actions();
     }
   }
@@ -996,6 +1844,7 @@ void Stream::run() {
   std::string reached;
   for (const auto& entry : tally_) reached += format(" %s %d", entry.first.c_str(), entry.second);
   std::printf("stream reached:%s\n", reached.c_str());
+  if (errors()) print_error_tally();
   if (aborts_)
     std::printf("figure abort_to_idle %llu cycles worst of %d aborts (target %llu)\n",
                 static_cast<unsigned long long>(worst_abort_idle_), aborts_,
@@ -1018,6 +1867,17 @@ TestRegistration random_stream_reset("random_stream_reset", [](TestEnv& env) {
   StreamOptions options;
   options.aborts = true;
   options.resets = true;
+  options.error_rate = 0.15;
+  Stream stream(env, options);
+  stream.run();
+});
+
+TestRegistration random_stream_errors("random_stream_errors", [](TestEnv& env) {
+  StreamOptions options;
+  options.aborts = true;
+  options.error_rate = 0.6;
+  options.jobs_min = 60;
+  options.jobs_max = 100;
   Stream stream(env, options);
   stream.run();
 });
