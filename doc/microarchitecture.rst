@@ -211,7 +211,8 @@ hist_sweep_set_index          The set in FILL or DRAIN
 hist_sweep_set_owned          Level, a set is in FILL or DRAIN
 sweep_hist_drain              Pulse, FILL to DRAIN. Sent only with
                               hist_sweep_update_idle and dlt_sweep_idle
-hist_sweep_update_idle        Level, no update accepted and not yet written
+hist_sweep_update_idle        Level, no update accepted and not yet written, and no
+                              clear running
 hist_sweep_saturated          Level, the FILL or DRAIN set saturated in this job
 wr_hist_release               Pulse, the set in FILL or DRAIN becomes HELD (hold) or
                               FREE. No effect without one
@@ -221,10 +222,15 @@ wr_hist_release               Pulse, the set in FILL or DRAIN becomes HELD (hold
                               requester keeps at most 4 reads outstanding
 regs_hist_read_*              APB read of one count of either set. Data returns with
                               hist_regs_read_data_valid
+regs_engine_abort             Pulse from the registers. Ends a running clear in the
+                              next cycle
 ============================= ========================================================
 
-On ``sweep_unit_stop`` a waiting acquire is cancelled and a running clear
-stops, leaving the set in FILL.
+On ``sweep_unit_stop`` a waiting acquire is cancelled. A running clear is
+ended only by ``regs_engine_abort``, in the abort cycle or the one after it,
+and leaves the set in FILL. After a stop for a PHY or AXI read error the clear
+runs to its end. The sweep controller drains the set only once it is cleared,
+because ``hist_sweep_update_idle`` stays low while the clear runs.
 
 4.7 LLR unit, fetch and writer
 ------------------------------

@@ -482,6 +482,7 @@ module ryg_rls_top
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
       .sweep_unit_stop          (sweep_unit_stop),
+      .regs_engine_abort        (regs_engine_abort),
       .sweep_hist_acquire       (sweep_hist_acquire),
       .sweep_hist_hold          (sweep_hist_hold),
       .hist_sweep_set_ready     (hist_sweep_set_ready),

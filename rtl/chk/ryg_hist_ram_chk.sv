@@ -10,6 +10,7 @@ module ryg_hist_ram_chk
     input logic rst_n,
 
     input logic sweep_unit_stop,
+    input logic regs_engine_abort,
     input logic sweep_hist_acquire,
     input logic hist_sweep_set_ready,
     input logic hist_sweep_set_index,
@@ -41,7 +42,9 @@ module ryg_hist_ram_chk
     input logic                           hist_regs_busy,
 
     input logic                acquire_wait_q,
+    input logic                acquire_take,
     input logic                clear_active_q,
+    input logic                cleared_q,
     input logic                update_wait_q,
     input logic                rmw_busy,
     input logic                rmw_valid_s3_q,
@@ -212,8 +215,7 @@ module ryg_hist_ram_chk
   assert property (@(posedge clk) disable iff (!rst_n) sweep_hist_drain |-> hist_sweep_update_idle);
 
   a_stop_cancels :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sweep_unit_stop |=> !acquire_wait_q && !clear_active_q);
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_unit_stop |=> !acquire_wait_q);
 
   a_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -264,7 +266,7 @@ module ryg_hist_ram_chk
 
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    hist_sweep_update_idle |-> !update_wait_q && !rmw_busy);
+    hist_sweep_update_idle |-> !update_wait_q && !rmw_busy && !clear_active_q);
 
   a_saturated_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) hist_regs_saturated == $past(
@@ -279,24 +281,65 @@ module ryg_hist_ram_chk
     hist_sweep_saturated |-> hist_sweep_set_owned && saturated_q[hist_sweep_set_index]);
 
   // ---------------------------------------------------------------------------
-  // Abort
+  // Stop and abort
   // ---------------------------------------------------------------------------
-  // A stop ends the clear and cancels a waiting acquire, so the unit is idle
-  // from the next cycle until the next job acquires a set
+  // A stop cancels a waiting acquire and no clear starts again until the next
+  // acquire. An abort ends the clear within two cycles, one more than usual
+  // when a set is taken in the abort cycle.
   logic stop_idle_q;
+  logic abort_idle_q;
+  logic abort_past_q;
+  logic aborted_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stop_idle_q <= 1'b0;
-    end else if (sweep_unit_stop) begin
-      stop_idle_q <= 1'b1;
-    end else if (sweep_hist_acquire) begin
-      stop_idle_q <= 1'b0;
+      stop_idle_q  <= 1'b0;
+      abort_idle_q <= 1'b0;
+      abort_past_q <= 1'b0;
+      aborted_q    <= 1'b0;
+    end else begin
+      abort_past_q <= regs_engine_abort;
+      if (sweep_unit_stop) begin
+        stop_idle_q <= 1'b1;
+      end else if (sweep_hist_acquire) begin
+        stop_idle_q <= 1'b0;
+      end
+      if (sweep_hist_acquire) begin
+        abort_idle_q <= 1'b0;
+      end else if (abort_past_q) begin
+        abort_idle_q <= 1'b1;
+      end
+      if (regs_engine_abort) begin
+        aborted_q <= 1'b1;
+      end else if (sweep_hist_acquire) begin
+        aborted_q <= 1'b0;
+      end
     end
   end
 
   a_stop_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) stop_idle_q |-> !hist_regs_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) stop_idle_q |-> !acquire_wait_q);
+
+  a_stop_no_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_idle_q && !sweep_hist_acquire && !clear_active_q |=> !clear_active_q);
+
+  a_abort_ends_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_engine_abort && !acquire_take |=> !clear_active_q);
+
+  a_abort_ends_late_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_past_q |=> !clear_active_q);
+
+  a_abort_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_idle_q |-> !hist_regs_busy);
+
+  // Without an abort since the acquire, the owned set is drained only once
+  // its clear has finished, also after an error stop
+  a_drain_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sweep_hist_drain && hist_sweep_set_owned &&
+      (hist_regs_set_state[hist_sweep_set_index] == SetFill) && !aborted_q |-> cleared_q);
 
 endmodule
 

@@ -10,6 +10,7 @@ module ryg_hist_ram
     input logic rst_n,
 
     input logic sweep_unit_stop,
+    input logic regs_engine_abort,
 
     // Set ownership
     input  logic sweep_hist_acquire,
@@ -93,6 +94,8 @@ module ryg_hist_ram
   logic                                            busy_q;
 
   // Clear
+  logic                                            abort_q;
+  logic                                            clear_cancel;
   logic                                            clear_active_q;
   logic                                            clear_active_d;
   bin_index_t                                      clear_addr_q;
@@ -115,6 +118,7 @@ module ryg_hist_ram
   logic                                            update_issue;
   logic                                            update_ready_q;
   logic                                            update_idle_q;
+  logic                                            update_idle_d;
   logic                                            rmw_valid_s1_q;
   logic                                            rmw_valid_s2_q;
   logic                                            rmw_valid_s3_q;
@@ -254,7 +258,11 @@ module ryg_hist_ram
   // Clear
   // ---------------------------------------------------------------------------
   // The clear waits for the update path to empty, so a late update of an
-  // aborted job never lands behind the clear pointer.
+  // aborted job never lands behind the clear pointer. Only an abort cancels
+  // it, so a job stopped by an error leaves its set cleared in full. The abort
+  // is kept one more cycle because a set taken in the abort cycle starts a
+  // clear that no later stop reaches.
+  assign clear_cancel = regs_engine_abort || abort_q;
   assign clear_issue = clear_active_q && !update_wait_q && !rmw_busy &&
       !bank_apb_read[recent_set_q] && !bank_stream_read[recent_set_q];
 
@@ -265,7 +273,7 @@ module ryg_hist_ram
       clear_active_d = 1'b0;
       cleared_d      = 1'b1;
     end
-    if (sweep_unit_stop || (set_state_d[recent_set_d] != SetFill)) begin
+    if (clear_cancel || (set_state_d[recent_set_d] != SetFill)) begin
       clear_active_d = 1'b0;
     end
     if (set_state_d[recent_set_d] != SetFill) begin
@@ -281,9 +289,11 @@ module ryg_hist_ram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      abort_q        <= 1'b0;
       clear_active_q <= 1'b0;
       cleared_q      <= 1'b0;
     end else begin
+      abort_q        <= regs_engine_abort;
       clear_active_q <= clear_active_d;
       cleared_q      <= cleared_d;
     end
@@ -625,6 +635,11 @@ module ryg_hist_ram
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
+  // The update path counts as busy while the clear runs, so a stopped job
+  // drains its set only once the clear has ended.
+  assign update_idle_d = !update_wait_d && !update_issue && !rmw_valid_s1_q && !rmw_valid_s2_q &&
+      !clear_active_d;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       set_owned_q   <= 1'b0;
@@ -635,7 +650,7 @@ module ryg_hist_ram
       set_owned_q   <= owned_d;
       set_ready_q   <= set_ready_d;
       busy_q        <= clear_active_d || acquire_wait_d;
-      update_idle_q <= !update_wait_d && !update_issue && !rmw_valid_s1_q && !rmw_valid_s2_q;
+      update_idle_q <= update_idle_d;
     end
   end
 

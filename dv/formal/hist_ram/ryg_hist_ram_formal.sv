@@ -18,6 +18,7 @@ module ryg_hist_ram_formal
 
     // Free stimulus
     input logic                              stop,
+    input logic                              abort,
     input logic                              acquire_request,
     input logic                              hold,
     input logic                              drain_request,
@@ -134,6 +135,7 @@ module ryg_hist_ram_formal
       .clk                      (clk),
       .rst_n                    (rst_n),
       .sweep_unit_stop          (stop),
+      .regs_engine_abort        (abort),
       .sweep_hist_acquire       (sweep_hist_acquire),
       .sweep_hist_hold          (hold),
       .hist_sweep_set_ready     (set_ready),
@@ -211,8 +213,9 @@ module ryg_hist_ram_formal
   // Job model
   // ---------------------------------------------------------------------------
   // The hold flag of the job and the set filled last, as the specification
-  // orders acquires (set 0 first after reset)
+  // orders acquires (set 0 first after reset), and the abort of the last cycle
   logic                hold_q;
+  logic                abort_past_q;
   logic                last_filled_q;
   logic [SetCount-1:0] owned_state;
   logic [SetCount-1:0] free_state;
@@ -230,7 +233,9 @@ module ryg_hist_ram_formal
     if (!rst_n) begin
       hold_q        <= 1'b0;
       last_filled_q <= 1'b1;
+      abort_past_q  <= 1'b0;
     end else begin
+      abort_past_q <= abort;
       if (sweep_hist_acquire) begin
         hold_q <= hold;
       end
@@ -262,6 +267,8 @@ module ryg_hist_ram_formal
   logic [SetCount-1:0] past_free_q;
   logic                past_waiting_free_q;
   logic                past_hold_q;
+  logic                past_abort_clear_q;
+  logic                past_abort_late_q;
 
   for (genvar set = 0; set < SetCount; set++) begin : g_past
     localparam logic SetIndex = 1'(unsigned'(set));
@@ -290,6 +297,8 @@ module ryg_hist_ram_formal
       past_free_q           <= '0;
       past_waiting_free_q   <= 1'b0;
       past_hold_q           <= 1'b0;
+      past_abort_clear_q    <= 1'b0;
+      past_abort_late_q     <= 1'b0;
     end else begin
       past_valid_q          <= 1'b1;
       past_no_fill_entry_q  <= no_fill_entry;
@@ -302,15 +311,18 @@ module ryg_hist_ram_formal
       past_free_q           <= free_state;
       past_waiting_free_q   <= waiting && !stop && (|free_state);
       past_hold_q           <= hold_q;
+      past_abort_clear_q    <= abort && !acquire_take;
+      past_abort_late_q     <= abort_past_q && !acquire_take;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Clear progress
   // ---------------------------------------------------------------------------
-  // A clear runs from the acquire until the set is ready, unless a stop or
-  // the job end cuts it short. stall_q counts the cycles since the last bin
-  // write, idle_stall_q the same cycles with the update path empty,
+  // A clear runs from the acquire until the set is ready, unless an abort in
+  // this or the previous cycle or the job end cuts it short. A stop alone
+  // does not. stall_q counts the cycles since the last bin write,
+  // idle_stall_q the same cycles with the update path empty,
   // update_wait_cycles_q the cycles the clear waited for the update path and
   // writes_q the bins written.
   localparam int unsigned WriteCountBits = BinIndexBits + 1;
@@ -324,7 +336,8 @@ module ryg_hist_ram_formal
   logic [WriteCountBits-1:0] writes_q;
 
   assign update_busy = update_wait_q || rmw_busy;
-  assign clearing_d  = acquire_take || (clearing_q && !set_ready && !stop && !release_request);
+  assign clearing_d  = acquire_take ||
+      (clearing_q && !set_ready && !abort && !abort_past_q && !release_request);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,6 +424,13 @@ module ryg_hist_ram_formal
       p_clear_complete :
       assert (!(clearing_q && set_ready) || (writes_q == WriteCountBits'(BinCount)));
       p_ready_fill : assert (!set_ready || (set_state[hist_sweep_set_index] == SetFill));
+
+      // Only an abort or the job end ends a clear early, and the update path
+      // counts as busy while it runs
+      p_clear_runs : assert (!(clearing_q && !set_ready) || clear_active_q);
+      p_idle_clear : assert (!hist_sweep_update_idle || !clear_active_q);
+      p_abort_clear : assert (!past_abort_clear_q || !clear_active_q);
+      p_abort_late_clear : assert (!past_abort_late_q || !clear_active_q);
     end
   end
 

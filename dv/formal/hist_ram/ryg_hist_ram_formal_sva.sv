@@ -14,10 +14,13 @@ module ryg_hist_ram_formal_sva
     input logic rst_n,
 
     input logic                      stop,
+    input logic                      abort,
+    input logic                      abort_past_q,
     input logic                      release_request,
     input logic       [SetCount-1:0] regs_release,
     input logic                      sweep_hist_drain,
     input logic                      sweep_hist_acquire,
+    input logic                      hist_sweep_update_idle,
     input set_state_e [SetCount-1:0] set_state,
     input logic                      set_owned,
     input logic                      set_ready,
@@ -100,6 +103,19 @@ module ryg_hist_ram_formal_sva
   p_ready_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
     set_ready |-> set_state[hist_sweep_set_index] == SetFill);
+
+  p_clear_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) clearing_q && !set_ready |-> clear_active_q);
+
+  p_idle_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_sweep_update_idle |-> !clear_active_q);
+
+  p_abort_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) abort && !acquire_take |=> !clear_active_q);
+
+  p_abort_late_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_past_q && !acquire_take |=> !clear_active_q);
 
   // ---------------------------------------------------------------------------
   // State changes of each set

@@ -13,6 +13,7 @@ module ryg_hist_ram_formal_tb
   logic                              clk;
   logic                              rst_n;
   logic                              stop;
+  logic                              abort;
   logic                              acquire_request;
   logic                              hold;
   logic                              drain_request;
@@ -36,6 +37,7 @@ module ryg_hist_ram_formal_tb
       .clk              (clk),
       .rst_n            (rst_n),
       .stop             (stop),
+      .abort            (abort),
       .acquire_request  (acquire_request),
       .hold             (hold),
       .drain_request    (drain_request),
@@ -85,6 +87,7 @@ module ryg_hist_ram_formal_tb
     void'($urandom(Seed));
     rst_n           = 1'b0;
     stop            = 1'b0;
+    abort           = 1'b0;
     acquire_request = 1'b0;
     hold            = 1'b0;
     drain_request   = 1'b0;
@@ -106,6 +109,7 @@ module ryg_hist_ram_formal_tb
       rst_n = ($urandom_range(49999) != 0);
       resets += int'(!rst_n);
       stop            = ($urandom_range(2999) == 0);
+      abort           = ($urandom_range(4999) == 0);
       acquire_request = chance(5);
       hold            = chance(50);
       drain_request   = ($urandom_range(399) == 0);

@@ -43,6 +43,7 @@ module tb_hist;
   // Device under test
   // ---------------------------------------------------------------------------
   logic                              sweep_unit_stop = 1'b0;
+  logic                              regs_engine_abort = 1'b0;
   logic                              sweep_hist_acquire = 1'b0;
   logic                              sweep_hist_hold = 1'b0;
   logic                              hist_sweep_set_ready;
@@ -80,6 +81,7 @@ module tb_hist;
       .clk                      (clk),
       .rst_n                    (rst_n),
       .sweep_unit_stop          (sweep_unit_stop),
+      .regs_engine_abort        (regs_engine_abort),
       .sweep_hist_acquire       (sweep_hist_acquire),
       .sweep_hist_hold          (sweep_hist_hold),
       .hist_sweep_set_ready     (hist_sweep_set_ready),
@@ -321,10 +323,23 @@ module tb_hist;
     regs_hist_release = '0;
   endtask
 
+  // An error stop cancels only a waiting acquire and lets the clear finish
   task automatic stop();
     sweep_unit_stop = 1'b1;
     model_wait      = 1'b0;
-    model_clearing  = 1'b0;
+    @(negedge clk);
+    sweep_unit_stop = 1'b0;
+  endtask
+
+  // The sweep controller raises its stop one cycle after the abort, except
+  // when an error has already stopped the job
+  task automatic abort(logic with_stop);
+    regs_engine_abort = 1'b1;
+    model_wait        = 1'b0;
+    model_clearing    = 1'b0;
+    @(negedge clk);
+    regs_engine_abort = 1'b0;
+    sweep_unit_stop   = with_stop;
     @(negedge clk);
     sweep_unit_stop = 1'b0;
   endtask
@@ -849,34 +864,143 @@ module tb_hist;
     end
   endtask
 
-  task automatic phase_stop_in_clear();
+  task automatic phase_abort_in_clear();
     int set;
     acquire(1'b0);
     set = model_owner;
     cycles(60);
     regs_read(set, 0, 3);
-    stop();
-    cycles(2);
+    abort(1'b1);
+    cycles(1);
     check_states();
     if (hist_regs_busy) begin
-      fail("busy after a stop in the clear");
+      fail("busy after an abort in the clear");
     end
     for (int index = 0; index < 300; index++) begin
       @(negedge clk);
       if (hist_sweep_set_ready || hist_dlt_update_ready) begin
-        fail("set ready after a stopped clear");
+        fail("set ready after an aborted clear");
       end
     end
     if (hist_regs_set_state[set] != SetFill) begin
-      fail("set left FILL after a stopped clear");
+      fail("set left FILL after an aborted clear");
     end
     regs_read(set, 1, 250);
     writer_release();
     cycles(2);
     check_states();
 
-    // A stop with nothing to stop changes nothing
+    // An abort with nothing to stop changes nothing
+    abort(1'b1);
+    cycles(2);
+    check_states();
+
+    // A set taken in the abort cycle has its clear ended one cycle later
+    sweep_hist_acquire = 1'b1;
+    regs_engine_abort  = 1'b1;
+    model_hold         = 1'b0;
+    model_wait         = 1'b1;
+    model_try_take();
+    if (!model_owned()) begin
+      fail("no FREE set for the abort in the acquire cycle");
+    end
+    set            = model_owner;
+    model_clearing = 1'b0;
+    @(negedge clk);
+    sweep_hist_acquire = 1'b0;
+    regs_engine_abort  = 1'b0;
+    sweep_unit_stop    = 1'b1;
+    @(negedge clk);
+    sweep_unit_stop = 1'b0;
+    check_states();
+    if (hist_regs_busy) begin
+      fail("busy two cycles after an abort in the acquire cycle");
+    end
+    for (int index = 0; index < 300; index++) begin
+      @(negedge clk);
+      if (hist_sweep_set_ready || hist_regs_busy) begin
+        fail("clear resumed after an abort in the acquire cycle");
+      end
+    end
+    writer_release();
+    cycles(2);
+    check_states();
+  endtask
+
+  // A stop for an error lets the clear run to its end, and the set is drained
+  // only then, with every count zero. An abort that follows while the clear
+  // still runs cancels it.
+  task automatic phase_error_in_clear();
+    int     bin_order[$];
+    longint span;
+    int     set;
+
+    for (int other = 0; other < SetCount; other++) begin
+      for (int bin = 0; bin < BinCount; bin++) begin
+        preload(other, bin, longint'($urandom()), longint'($urandom()));
+      end
+    end
+    acquire(1'b1);
+    set = model_owner;
+    cycles(40);
+    regs_read(set, 1, 200);
     stop();
+    check_states();
+    if (!hist_regs_busy || hist_sweep_update_idle) begin
+      fail("clear ended by an error stop");
+    end
+    fork
+      wait_set_ready();
+      begin
+        regs_read(set, 0, 255);
+        regs_read(set, 1, 0);
+      end
+    join
+    if (!hist_sweep_update_idle) begin
+      fail("update path busy after the clear");
+    end
+    drain();
+    cycles(1);
+    check_states();
+    all_bins(bin_order, 1'b1);
+    stream_read(1'b1, bin_order, 1'b0, span);
+    regs_read(set, 0, AboveBin);
+    regs_read(set, 1, 128);
+    writer_release();
+    cycles(2);
+    check_states();
+    software_release(set);
+    cycles(2);
+    check_states();
+
+    // Abort after the error stop, while the clear still runs
+    acquire(1'b0);
+    set = model_owner;
+    cycles(30);
+    stop();
+    cycles(30);
+    if (!hist_regs_busy || hist_sweep_update_idle) begin
+      fail("clear ended by an error stop");
+    end
+    abort(1'b0);
+    if (hist_regs_busy) begin
+      fail("busy after an abort in the clear");
+    end
+    cycles(1);
+    check_states();
+    if (!hist_sweep_update_idle) begin
+      fail("update path busy after an aborted clear");
+    end
+    for (int index = 0; index < 300; index++) begin
+      @(negedge clk);
+      if (hist_sweep_set_ready || hist_regs_busy) begin
+        fail("clear resumed after an abort");
+      end
+    end
+    if (hist_regs_set_state[set] != SetFill) begin
+      fail("set left FILL after an aborted clear");
+    end
+    writer_release();
     cycles(2);
     check_states();
   endtask
@@ -989,7 +1113,8 @@ module tb_hist;
     phase_release_meets_hold();
     phase_updates();
     phase_saturation();
-    phase_stop_in_clear();
+    phase_abort_in_clear();
+    phase_error_in_clear();
     phase_reset_in_traffic();
     cycles(10);
     $display("PASS hist");
