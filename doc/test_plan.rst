@@ -68,10 +68,65 @@ Every level change must take at most 16 cycles from the last beat to the first
 entry of the next level, not counting cycles in which an idle PHY refused the
 presented entry, and ``phy_data_ready`` must never be low outside reset.
 
-The streams leave some checks out. Bins read during a sweep are not compared
-with the model, counters are not judged in segments with an abort, and the
-streams draw no PHY timeout, length error or AXI error, which the directed
-tests of section 3.8 cover.
+The test ``random_stream_errors`` runs 60 to 100 jobs with aborts and draws
+an error into about six valid jobs in ten, and ``random_stream_reset`` draws
+errors into about one in seven. Each segment sets WATCHDOG to 300 to 1,000
+cycles. A PHY error is placed on a burst drawn among the reads still queued,
+so that it falls on a random job, page and read. It is one of these:
+
+* a burst that stops after a random part of its beats;
+* entries refused from a random entry after a DOUT, so that the watchdog
+  expires on an entry, or in the restore at the end of the job when that DOUT
+  was its last read;
+* entries refused from a random entry of the pending restore ahead of a job;
+* a last flag on a random earlier beat, or a last beat without it.
+
+Other jobs get SLVERR or DECERR on the write response of a random beat of the
+job record, histogram dump, page or read records or window dump, or, when they
+classify, on a random beat of a class map. About one error in seven comes with
+a write error in the same job.
+
+The ending of every job is worked out from the PHY and AXI logs. The first
+stopping error decides the status, a write error replaces only OK, and the
+reference model gives the completion, records and histogram of the reads
+completed before the stop (the flush-cycle rule of the interface
+specification, section 4.5). For every stopping error the stream checks one
+flush cycle within 8 cycles of the event, RESTORE_PEND against the accepted
+entries, and that the next job to start runs the pending restore to offset 0
+on the pending target and level ahead of its start template. After a restore
+timeout it checks STATUS.HALTED, RESTORE_PEND and IRQ_STATUS.HALTED, that no
+entry is issued while the queue is halted, and then either CMD.RESUME or an
+abort that flushes the queued jobs and leaves the queue halted.
+
+Every stream also reads bins and above-range counts of both sets at random
+points while jobs run, and judges every read once the jobs around it have
+completed. Each read lies between two STATUS reads, whose completion counts
+name the one job that can change a set during the read. A read of a set that
+stays in DRAIN, HELD or FREE is compared exactly with the contents that the
+model gives for the last job that filled the set. A read of a set in FILL, or
+of one that entered or left FILL around it, must not exceed the updates of the
+job's reads whose last beat had arrived by the end of the read. Before the
+job's first DOUT it may also return the value of the previous fill, and after
+it, reads of one bin within one fill never go down. The interface
+specification gives no time by which a completed read's update is visible, so
+no lower bound is applied. A read is not judged when a completion was posted
+around it, or when the set's contents are undefined after a reset or an
+aborted fill, and each stream prints its counts per rule and per reason.
+
+At every quiet point, after every abort included, the streams compare the
+counters since the last clear. CNT_PAGES must equal the sum of pages_done of
+the completions, and CNT_STRAY the beats that the PHY model sent outside a
+burst, past a burst's page_beats or in a flush cycle, which also decide
+IRQ_STATUS.STRAY. CNT_READS takes the reads of jobs that ran to the end from
+the model and those of failed jobs from their job records. For an aborted job
+the flush cycle gives an interval by the rule of section 4.5, narrowed by the
+pages_done of its completion, and a PHY_LENGTH job keeps the reads before the
+beat that broke the length rule. The pages_done of every stopped job is
+checked against the same rule.
+
+The streams leave some checks out. When an entry transfers between a stop and
+its flush, the pending restore is not judged until the next level change, and
+bins read in a filling set are bounded from above only.
 
 3. Features
 ===========
@@ -102,7 +157,10 @@ Completion entry, every status code    invalid_descriptors,             ``c_stat
 Descriptor checks                      invalid_descriptors,             ``c_status_invalid``
                                        offset_limits, test-sweep
 Interrupts and counters                stray_and_irq, register_errors,  ``c_irq_clear_meets_event``,
-                                       test-regs                        ``c_clear_meets_count``
+                                       counters_abort,                  ``c_clear_meets_count``
+                                       counters_abort_random,
+                                       counters_errors, counters_stray,
+                                       random streams, test-regs
 Halt and resume after a restore        restore_timeout, test-regs       ``c_push_while_halted``,
 timeout                                                                 ``c_resume_halted``
 ====================================== ================================ ====================================
@@ -208,8 +266,10 @@ a carry                                                                 ``c_hist
                                                                         ``c_cmpl_saturated``
 Host readback of either set at any     readback_during_sweep,           ``c_hist_read_fill``,
 time                                   test-hist                        ``c_hist_read_meets_update``
-Stop during the clear and the acquire  abort_set_clear, test-hist       ``c_hist_clear_stop``,
-                                                                        ``c_hist_acquire_cancel``
+Stop during the clear and the acquire, abort_set_clear, test-hist,      ``c_hist_clear_stop``,
+an error leaving the clear to finish   random_stream_errors             ``c_hist_acquire_cancel``,
+                                                                        ``c_hist_clear_error_stop``,
+                                                                        ``c_hist_clear_abort``
 ====================================== ================================ ====================================
 
 3.6 LLR and valley unit
@@ -278,6 +338,22 @@ and reads outstanding                  test-writer, test-fetch          ``c_rese
                                                                         ``c_reset_reads_outstanding``
 APB access during reset and in the     reset_apb_wait, reset_in_dout,   ``c_apb_in_reset``,
 first cycle after it                   reset_in_axi, test-regs          ``c_apb_first_cycle``
+Errors at random points of a job       random_stream_errors,            ``c_status_phy_timeout``,
+stream, meeting aborts and resets      random_stream_reset              ``c_status_phy_length``,
+                                                                        ``c_status_axi_read_error``
+Two errors in one job, an error on the map_error_before_phy_error,      ``c_status_axi_write_error``,
+job record's own write, a map error    phy_error_before_map_error,      ``c_resume_halted``
+while the next map loads, errors that  write_error_then_phy_error,
+meet an abort, a restore, a halt, held record_write_error,
+sets or a WATCHDOG write               page_write_error_llr,
+                                       map_decode_error_held,
+                                       abort_meets_phy_error,
+                                       abort_meets_map_error,
+                                       own_restore_timeout_halt,
+                                       map_error_in_restore,
+                                       error_while_sets_held,
+                                       watchdog_lowered, watchdog_zero,
+                                       stray_after_error_flush
 ====================================== ================================ ====================================
 
 4. Corner cases of the requirements
@@ -492,6 +568,8 @@ Cover point                               Unit      Condition
 ``c_hist_acquire_wait``                   hist      An acquire waiting for a FREE set
 ``c_hist_acquire_cancel``                 hist      A stop while an acquire waits
 ``c_hist_clear_stop``                     hist      A stop during the set clear
+``c_hist_clear_error_stop``               hist      An error stop during the set clear
+``c_hist_clear_abort``                    hist      An abort during the set clear
 ``c_hist_release_held``                   hist      A release of a HELD set
 ``c_hist_release_not_held``               hist      A release of a set that is not HELD
 ``c_hist_release_meets_hold``             hist      A release in the cycle the set becomes HELD

@@ -11,6 +11,8 @@ module ryg_cover_hist_chk
     input logic clk,
 
     input logic                           sweep_unit_stop,
+    input logic                           regs_engine_abort,
+    input logic                           abort_q,
     input logic            [SetCount-1:0] regs_hist_release,
     input logic                           regs_hist_read_valid,
     input hist_host_addr_t                regs_hist_read_addr,
@@ -49,6 +51,11 @@ module ryg_cover_hist_chk
   cover property (@(posedge clk) acquire_wait_q && sweep_unit_stop);
   c_hist_clear_stop :
   cover property (@(posedge clk) clear_active_q && sweep_unit_stop);
+  c_hist_clear_error_stop :
+  cover property (@(posedge clk) clear_active_q && sweep_unit_stop && !regs_engine_abort &&
+    !abort_q);
+  c_hist_clear_abort :
+  cover property (@(posedge clk) clear_active_q && regs_engine_abort);
   c_hist_release_held :
   cover property (@(posedge clk) (regs_hist_release[0] && (set_state_q[0] == SetHeld)) ||
     (regs_hist_release[1] && (set_state_q[1] == SetHeld)));
