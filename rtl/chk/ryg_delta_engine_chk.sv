@@ -83,6 +83,26 @@ module ryg_delta_engine_chk
   a_credit_consumed :
   assert property (@(posedge clk) disable iff (!rst_n) seq_dlt_dout_start |=> !dlt_seq_credit);
 
+  // A DOUT never cuts a burst, and none follows a length error before the stop, so no
+  // prefetched word is left behind to stall the next read
+  a_credit_no_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) dlt_seq_credit |-> !dlt_seq_burst_busy);
+
+  logic length_error_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      length_error_seen_q <= 1'b0;
+    end else if (sweep_unit_stop) begin
+      length_error_seen_q <= 1'b0;
+    end else if (dlt_sweep_length_error) begin
+      length_error_seen_q <= 1'b1;
+    end
+  end
+
+  a_no_dout_after_length_error :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_dlt_dout_start |-> !length_error_seen_q);
+
   // ---------------------------------------------------------------------------
   // Output handshakes hold until taken
   // ---------------------------------------------------------------------------
@@ -118,6 +138,9 @@ module ryg_delta_engine_chk
   // ---------------------------------------------------------------------------
   a_beat_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) !beat_overflow);
+
+  a_beat_fifo_level :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_count <= BeatCountBits'(BeatLevelMax));
 
   a_state_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) !state_overflow);

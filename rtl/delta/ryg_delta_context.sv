@@ -29,7 +29,8 @@ module ryg_delta_context
     input logic window_current_buffer,
     input logic window_next_free,
 
-    // Queue levels
+    // Intake and queue levels
+    input logic                       burst_active,
     input logic [  BeatCountBits-1:0] beat_count,
     input logic [UpdateCountBits-1:0] update_count,
     input logic [RecordCountBits-1:0] record_count,
@@ -155,12 +156,27 @@ module ryg_delta_context
         (32'(record_count) + 32'(reserve_record_q) < RecordFifoDepth);
   end
 
+  // No credit while beats of the last burst are still expected, nor after a length error until
+  // the stop. A burst that ends short leaves words prefetched for its missing pairs, and these
+  // would hold up the next read's first beats for up to five cycles while they keep arriving.
+  logic length_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      length_error_q <= 1'b0;
+    end else if (flush) begin
+      length_error_q <= 1'b0;
+    end else if (trunc_valid) begin
+      length_error_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_q <= 1'b0;
     end else begin
-      credit_q <= !seq_dlt_dout_start && !flush && flight_ok && lag_ok && window_ok && map_ok &&
-          set_ok && update_ok && record_ok;
+      credit_q <= !seq_dlt_dout_start && !flush && !burst_active && !length_error_q && flight_ok &&
+          lag_ok && window_ok && map_ok && set_ok && update_ok && record_ok;
     end
   end
 

@@ -189,6 +189,7 @@ module ryg_delta_engine
       .window_alloc_buffer  (window_alloc_buffer),
       .window_current_buffer(window_current_buffer),
       .window_next_free     (window_next_free),
+      .burst_active         (burst_active),
       .beat_count           (beat_count),
       .update_count         (update_count),
       .record_count         (record_count),

@@ -33,8 +33,20 @@ package ryg_delta_pkg;
   // the next burst on the page-state port.
   localparam int unsigned ShortPageBeats = 16;
 
-  // Beats allowed to wait in the beat FIFO when credit is granted
+  // Beats allowed to wait in the beat FIFO when credit is granted. Room does not
+  // depend on it, because credit also waits until the last burst has delivered
+  // every beat, and after a length error until the stop, so no burst that ended
+  // short leaves words behind for the next read. After a DOUT only the first
+  // class word of the new read is late, by two cycles, so the FIFO never holds
+  // more than BeatLevelMax beats. Any value up to BeatFifoDepth - 3 leaves an
+  // entry free for every arriving beat. It is kept at 2 to leave half the FIFO
+  // spare.
   localparam int unsigned CreditLagMax = 2;
+
+  // verilator lint_off UNUSEDPARAM
+  // Read only by the bound checker and the proof
+  localparam int unsigned BeatLevelMax = CreditLagMax + 2;
+  // verilator lint_on UNUSEDPARAM
 
   // ---------------------------------------------------------------------------
   // Cell state, three bits a cell: {kind, raw}
