@@ -11,6 +11,7 @@ module tb_delta;
   localparam int Seed = 20240611;
   localparam longint JobTimeout = 400000;
   localparam int LatencyLimit = 8;
+  localparam int WatchdogCycles = 64;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -199,6 +200,7 @@ module tb_delta;
   int                               seen_taken;
   int                               stall_cycles = 0;
   int                               dout_hold_cycles;
+  int                               short_hold_cycles = 0;
   int                               reads_done;
   int                               latency_max = 0;
   int                               latency_max_class = 0;
@@ -277,6 +279,18 @@ module tb_delta;
         phy_data_last  = chance(200);
         expected_strays++;
         if ($test$plusargs("trace")) $display("%0d stray injected", cycle);
+      end
+
+      // A burst that the PHY ended short keeps the credit low, so the watchdog of the
+      // sequencer ends the job
+      if (phy_current != null && phy_position >= phy_current.data.size() && dlt_seq_burst_busy)
+      begin
+        short_hold_cycles++;
+      end else begin
+        short_hold_cycles = 0;
+      end
+      if (short_hold_cycles == WatchdogCycles && stop_countdown == 0) begin
+        stop_countdown = 1;
       end
 
       // Sweep stop, after a length error or in the middle of a burst
@@ -1085,7 +1099,7 @@ module tb_delta;
     j.fault_read = 7;
     j.fault_beat = 17;
     run_job(j);
-    // A slow stop lets the next burst run past the early end
+    // A slow stop holds the next DOUT until the stop, since the job has failed
     j = plain_job("early last, slow stop", 2, 20, 3, 1, OrderAscending, 0, 1, ProfileThreshold);
     set_capture(j, 1'b1, 1'b0, 0, 1'b1);
     j.fault      = FaultEarlyLast;
