@@ -187,6 +187,7 @@ module ryg_delta_beats_formal
       .window_alloc_buffer  (window_alloc_buffer),
       .window_current_buffer(window_current_buffer),
       .window_next_free     (window_free),
+      .burst_active         (burst_active),
       .beat_count           (beat_count),
       .update_count         (update_level),
       .record_count         (record_level),
@@ -378,6 +379,19 @@ module ryg_delta_beats_formal
     model_s3_last_q <= model_s2_last_q;
   end
 
+  // A length error since the last stop, from an entry with its error flag
+  logic model_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_error_q <= 1'b0;
+    end else if (stop) begin
+      model_error_q <= 1'b0;
+    end else if (model_push && model_entry.error) begin
+      model_error_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Tracked entry
   // ---------------------------------------------------------------------------
@@ -479,8 +493,10 @@ module ryg_delta_beats_formal
   logic   [BeatCountBits-1:0] beat_read_ptr;
   beat_t                      tracked_slot_entry;
   logic   [              3:0] open_reads;
+  logic                       context_error;
 
   assign intake_push        = u_intake.push_valid;
+  assign context_error      = u_context.length_error_q;
   assign intake_entry       = u_intake.push_beat;
   assign intake_tag         = u_intake.tag_q;
   assign intake_taken       = u_intake.taken_q;
@@ -552,6 +568,11 @@ module ryg_delta_beats_formal
       p_end_error : assert (!(tracked_done && tracked_q.last) || (end_error == tracked_q.error));
       p_flight : assert (in_flight == FlightBits'(model_flight_q));
 
+      // Credit: never while a burst is open, so no DOUT cuts one, and never
+      // after a length error before the stop
+      p_credit_idle : assert (!credit || !burst_active);
+      p_credit_error : assert (!credit || !model_error_q);
+
       // Flush: nothing of the dropped read is left
       p_flush_empty :
       assert (!stop_q ||
@@ -565,6 +586,7 @@ module ryg_delta_beats_formal
       // Rate: the cell stage keeps up, so no entry or prefetched word is
       // refused, and every beat meets the words of its own pair
       p_beat_room : assert (!beat_overflow);
+      p_beat_level : assert (beat_count <= BeatCountBits'(BeatLevelMax));
       p_prefetch_room : assert (!state_overflow && !class_overflow);
       p_cell_order : assert (!order_error);
 
@@ -599,6 +621,7 @@ module ryg_delta_beats_formal
       l_track_ahead : assert ((track_q != TrackQueued) || (ahead_q < model_count_q));
       l_tracked_slot :
       assert ((track_q != TrackQueued) || same_entry(tracked_slot_entry, tracked_q));
+      l_error : assert (context_error == model_error_q);
       l_fifo_ptr :
       assert (beat_write_ptr == BeatCountBits'(BeatPtrBits'(beat_read_ptr + model_count_q)));
     end

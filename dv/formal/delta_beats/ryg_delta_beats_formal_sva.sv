@@ -45,6 +45,8 @@ module ryg_delta_beats_formal_sva
     input logic   [           3:0] open_reads,
     input logic                    burst_active,
     input logic                    credit,
+    input logic                    model_error_q,
+    input logic                    context_error,
 
     // Rate
     input logic beat_overflow,
@@ -141,6 +143,12 @@ module ryg_delta_beats_formal_sva
     tracked_done && tracked_q.last && !tracked_q.error |->
       s3_read_beats_q + 1'b1 == tracked_beats_q);
 
+  p_credit_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) credit |-> !burst_active);
+
+  p_credit_error :
+  assert property (@(posedge clk) disable iff (!rst_n) credit |-> !model_error_q);
+
   p_flight :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight == FlightBits'(model_flight_q));
 
@@ -157,6 +165,9 @@ module ryg_delta_beats_formal_sva
   // ---------------------------------------------------------------------------
   p_beat_room :
   assert property (@(posedge clk) disable iff (!rst_n) !beat_overflow);
+
+  p_beat_level :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_count <= BeatCountBits'(BeatLevelMax));
 
   p_prefetch_room :
   assert property (@(posedge clk) disable iff (!rst_n) !state_overflow && !class_overflow);
@@ -209,6 +220,9 @@ module ryg_delta_beats_formal_sva
   assert property (@(posedge clk) disable iff (!rst_n) track_q == TrackQueued |-> same_entry(
       tracked_slot_entry, tracked_q
   ));
+
+  l_error :
+  assert property (@(posedge clk) disable iff (!rst_n) context_error == model_error_q);
 
   l_fifo_ptr :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -75,8 +75,8 @@ module ryg_delta_beats_formal_tb
   // PHY model
   // ---------------------------------------------------------------------------
   // A DOUT starts a burst of the context's page_beats beats with random gaps.
-  // Now and then the last flag comes early or not at all, a DOUT cuts a burst
-  // short, or a beat arrives with no burst outstanding.
+  // Now and then the last flag comes early or not at all, a DOUT is asked for
+  // while a burst still runs, or a beat arrives with no burst outstanding.
   int unsigned beats_left = 0;
 
   always @(posedge clk) begin
@@ -106,6 +106,8 @@ module ryg_delta_beats_formal_tb
   int unsigned overlap_cycles = 0;
   int unsigned flushes = 0;
   int unsigned resets = 0;
+  int unsigned failed_answered = 0;
+  int unsigned stop_delay = 0;
 
   function automatic logic chance(int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -151,7 +153,15 @@ module ryg_delta_beats_formal_tb
       @(negedge clk);
       rst_n = ($urandom_range(49999) != 0);
       resets += int'(!rst_n);
-      stop = ($urandom_range(stop_range) == 0);
+
+      // Stops at random, and 1 to 8 cycles after every length error as the
+      // sweep controller answers it
+      if (failed_reads != failed_answered) begin
+        failed_answered = failed_reads;
+        stop_delay      = 1 + $urandom_range(7);
+      end
+      stop = ($urandom_range(stop_range) == 0) || (stop_delay == 1);
+      if (stop_delay != 0) stop_delay--;
 
       // Context and DOUT
       ctx_request = chance(30);
@@ -159,7 +169,7 @@ module ryg_delta_beats_formal_tb
         ctx_value[word*32+:32] = $urandom();
       end
       ctx_value.page_beats = draw_beats();
-      dout_request = (beats_left == 0) ? chance(60) : chance(error_percent);
+      dout_request = (beats_left == 0) ? chance(80) : chance(error_percent);
 
       // Beats of the outstanding burst, or a stray one
       if (beats_left != 0) begin
