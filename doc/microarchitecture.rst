@@ -164,6 +164,44 @@ dlt_seq_beat                  Pulse per beat taken for the outstanding burst
 The sequencer presents a DOUT no earlier than two cycles after it accepted
 the read request, so the credit always belongs to the current context.
 
+Besides the readiness rules of the interface specification, section 9.6, the
+engine grants credit only when no burst is outstanding (``dlt_seq_burst_busy``
+low one cycle earlier), when no length error has been seen since the last stop,
+and when at most CreditLagMax beats wait in its beat FIFO. The beat FIFO is
+sized by the figures below.
+
+============== ===== ===========================================================
+Constant       Value Meaning
+============== ===== ===========================================================
+BeatFifoDepth  8     Entries of the beat FIFO
+CreditLagMax   2     Beats that may wait in the FIFO when credit is granted
+BeatLevelMax   4     Highest FIFO level, CreditLagMax + 2
+============== ===== ===========================================================
+
+A burst that ends short, cut by the next DOUT or closed by an early last flag,
+leaves the page-state and class words prefetched for its missing pairs ahead
+of the next read's words. The cell stage drops them one per cycle, so the next
+read's first beat would wait up to five cycles while its beats keep arriving.
+In random runs of the beat path proof wrapper, a chain of cut bursts
+overflowed the FIFO with the lag limit at 2 and filled seven of its eight
+entries with the limit at 0, so a lag limit alone leaves no margin. The two
+rules above keep such words away from a new read. A DOUT is granted only after
+every beat of the last burst has arrived, so no DOUT cuts a burst, and after a
+length error no burst starts before the stop, which drops the job's later
+reads anyway (interface specification, section 4.5).
+
+Otherwise the page-state word of the next read's pair 0 is read ahead, and
+only its first class word holds up the first beat. That word is requested in
+the DOUT cycle and returns four cycles later, two cycles after the first beat
+can reach the head of the FIFO. The level therefore never exceeds BeatLevelMax.
+Any lag limit up to BeatFifoDepth - 3 would leave an entry free for every
+arriving beat, because the FIFO refuses a push while full even in a cycle with
+a pop. The limit is kept at 2 to leave half the FIFO spare.
+
+A PHY that ends a burst short, with no last flag, leaves the burst
+outstanding. The next DOUT then waits for credit until the sequencer's
+watchdog ends the job with PHY_TIMEOUT.
+
 4.5 Delta engine outputs
 ------------------------
 
