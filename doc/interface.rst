@@ -157,7 +157,10 @@ between beats.
 
 A burst of ``n`` beats must carry ``phy_data_last`` on beat ``n`` and on no
 other beat. A last flag on an earlier beat, or a beat ``n`` without it, ends
-the job with PHY_LENGTH. Beats that follow a length error are stray.
+the job with PHY_LENGTH. Beats that follow a length error are stray. A burst
+that stops before beat ``n`` with no last flag stays outstanding, so the next
+DOUT waits for read credit, and with WATCHDOG set the job ends with
+PHY_TIMEOUT (section 8.3).
 
 2.5 AXI4 master
 ---------------
@@ -868,10 +871,11 @@ of class other are counted only in the per-read records.
 9.6 Read credit
 ---------------
 
-Credit for the next DOUT is granted when the page state, the class map of the
-page (with ``classify``), a window record buffer (with ``window``, on the
-first read of a page), the histogram set (except in bisecting order) and a
-per-read record slot are all ready.
+Credit for the next DOUT is granted only while no DOUT burst is outstanding
+and no length error has been seen since the last stop, and when the page
+state, the class map of the page (with ``classify``), a window record buffer
+(with ``window``, on the first read of a page), the histogram set (except in
+bisecting order) and a per-read record slot are all ready.
 
 10. Histogram sets
 ==================
