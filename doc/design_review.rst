@@ -14,9 +14,11 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it, recomputed
 its budgets, and reported only faults they could show with a failing case. A
 second reading of the plan against the requirements added rows 13 to 17, and
-a review of the specification after those changes added rows 18 to 26. The
-table below gives each case, its severity, the change made, and the test or
-run that covers it.
+a review of the specification after those changes added rows 18 to 26. Rows
+27 to 33 were found later, by the random streams with PHY and AXI errors, by
+directed tests of errors that meet other requests, and by a study of the delta
+engine's read credit. The table below gives each case, its severity, the
+change made, and the test or run that covers it.
 
 The reviewers found the budgets sound. The gap from the last beat of a read to
 the next level's first entry comes to about 10 to 11 cycles, the page-state
@@ -210,6 +212,41 @@ The findings and their coverage are listed below.
      - medium
      - Stated as a programming rule for the level table's limits.
      - Not covered by a test, because the block does not check it.
+   * - 27
+     - A chain of DOUTs, each accepted while the PHY had left the previous burst short, with class maps on. The words prefetched for the missing pairs hold up the next read, and the 8-entry beat FIFO overflows. No credit lag limit alone prevents it, and at a limit of 0 the FIFO still reaches 7 entries.
+     - high
+     - Read credit waits until the last burst has ended and, after a length error, until the stop. The FIFO then holds at most CreditLagMax + 2 beats, and any lag limit up to 5 leaves room. The limit stays at 2.
+     - ``test-delta`` (``tb_delta_credit``: cut chain, early ends, long and short pages), the delta engine checker (``a_credit_no_burst``, ``a_beat_fifo_level``) and the delta beat proof (``p_credit_idle``, ``p_credit_error``).
+   * - 28
+     - A job stopped by a PHY or map read error before its set's clear had finished leaves bins of an earlier job in the set, because every stop cancelled the clear.
+     - medium
+     - Only an abort cancels the clear. After an error the clear runs to its end before the set is drained.
+     - Top-level ``random_stream_errors`` seeds 26 and 123, ``test-hist``, and the histogram proof (``p_clear_runs``).
+   * - 29
+     - A stall counted while WATCHDOG was 0 makes a later non-zero WATCHDOG expire at once.
+     - low
+     - The count stays at zero while WATCHDOG is 0.
+     - Top-level ``watchdog_zero``, ``test-seq``.
+   * - 30
+     - CNT_READS, CNT_PAGES, CNT_STRAY and a job's own reads_done and pages_done had no stated value when a read meets an abort or an error flush, so software could not reconcile them.
+     - medium
+     - The interface specification, section 4.5, decides each read by the cycles from its last beat to the flush cycle, and the counters grow with the jobs' own counts.
+     - Top-level ``counters_abort``, ``counters_abort_random``, ``counters_errors``, ``counters_stray``, and the counter checks of every random stream.
+   * - 31
+     - The set of a failed job, and a job that fails while it waits for a set, had no stated outcome.
+     - low
+     - The set moves as at any job end and holds the completed reads. A job that ends before it acquired a set completes with set_used clear.
+     - Top-level ``map_decode_error_held`` and ``error_while_sets_held``.
+   * - 32
+     - A map read error on a beat drained after the job has ended, and a write response that meets the forming of the job record, had no stated outcome.
+     - low
+     - The late read error is ignored. The record may show OK or AXI_WRITE_ERROR, and the completion holds the final status.
+     - Top-level ``phy_error_before_map_error`` and ``page_write_error_llr``.
+   * - 33
+     - The behavioural array of the single-port RAM wrapper, with a depth of 1,280 entries, can be read past its end, which gives X in simulation and any value in a netlist.
+     - low
+     - The array spans every address, and an address past the depth writes nothing and reads zero. A bound checker asserts that every access stays below the depth.
+     - ``a_addr_in_range`` of ``ryg_ram_1p_chk`` in every top-level run of both blocks, and ``make elab``, which no longer warns.
 
 3. Read-retry sequencer
 =======================
