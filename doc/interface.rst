@@ -255,7 +255,7 @@ bits of a register read as zero and ignore writes.
 Address   Name          Access Description
 ========= ============= ====== =====================================================
 0x0000    ID            RO     0x5259_4752
-0x0004    VERSION       RO     0x0001_0000, release 1.0: major in [31:16], minor
+0x0004    VERSION       RO     0x0001_0001, release 1.1: major in [31:16], minor
                                in [15:0]
 0x0008    CMD           WO     Commands, reads as zero
 0x000C    STATUS        RO     Engine status

@@ -37,7 +37,7 @@
 #define RYG_HIST(set, ctx, b) (0x1000u + 0x800u * (unsigned)(set) + 0x400u * (unsigned)(ctx) + 4u * (unsigned)(b))
 
 #define RYG_ID_VALUE          0x52594752u
-#define RYG_VERSION_VALUE     0x00010000u
+#define RYG_VERSION_VALUE     0x00010001u
 #define RYG_VERSION_MAJOR(v)  (((v) >> 16) & 0xFFFFu)
 #define RYG_VERSION_MINOR(v)  ((v) & 0xFFFFu)
 #define RYG_DESC_WORDS        12u

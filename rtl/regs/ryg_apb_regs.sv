@@ -135,7 +135,7 @@ module ryg_apb_regs
   localparam logic [1:0] LlrWordGroup = 2'b11;
 
   localparam logic [ApbDataBits-1:0] IdValue = 32'h5259_4752;
-  localparam logic [ApbDataBits-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [ApbDataBits-1:0] VersionValue = 32'h0001_0001;
 
   // Writable bits of the descriptor words and command table words
   localparam int unsigned DescWords = 12;

@@ -41,7 +41,7 @@ module tb_regs;
   localparam logic [15:0] AddrHist = 16'h1000;
 
   localparam logic [31:0] IdValue = 32'h5259_4752;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
 
   localparam int unsigned CmdPush = 0;
   localparam int unsigned CmdAbort = 1;
