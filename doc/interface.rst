@@ -1196,4 +1196,11 @@ Release and a set becoming HELD in     The release has no effect
 the same cycle
 CMD.RESUME and a restore timeout in    The queue halts
 the same cycle
+CMD.RELEASE_SETn and an error that     The job takes the set only if the
+ends a job waiting for a set           release lands first, and its
+                                       completion's set_used tells which
+An error and the clear of the job's    The clear runs to its end before the
+set                                    set moves to DRAIN
+CMD.ABORT and the clear of the job's   The clear stops, and the set's
+set                                    contents are undefined
 ====================================== ====================================
