@@ -26,6 +26,8 @@ constexpr uint64_t kResultArea = 0x1000000;
 
 // Error draws
 constexpr int kRestoreEntries = 8;           // level change of six entries, job end of two
+constexpr int kStartEntries = 2;             // job start template, marker last
+constexpr int kFirstDoutEntry = 17;          // start, level change and page read up to the DOUT
 constexpr uint64_t kFlushLookBack = 16;
 constexpr uint64_t kFlushLookAhead = 24;
 constexpr uint64_t kAbortNear = 64;
@@ -33,6 +35,8 @@ constexpr uint64_t kWriteErrorKnown = 8;     // cycles a write response needs to
 constexpr uint64_t kHaltedQuiet = 300;
 constexpr uint64_t kFlushCompleteBefore = 13;  // a read ending this early before a flush counts
 constexpr uint64_t kFlushDropWithin = 4;       // and one ending this close to it never does
+constexpr uint64_t kSetWaitLimit = 200000;
+constexpr uint64_t kReleaseNear = 8;           // a release this close to a stop may go either way
 
 const char* const kVendors[] = {"vendor_a", "vendor_b", "vendor_c"};
 
@@ -47,7 +51,15 @@ struct StreamOptions {
 // ----------------------------------------------------------------------------
 // Errors drawn into the stream
 // ----------------------------------------------------------------------------
-enum class Fault { kStall, kRefuse, kRestoreEnd, kRestoreStart, kLengthEarly, kLengthLate };
+enum class Fault {
+  kStall,
+  kRefuse,
+  kRestoreEnd,
+  kRestoreStart,
+  kLengthEarly,
+  kLengthLate,
+  kRefuseStart
+};
 
 const char* fault_name(Fault fault) {
   switch (fault) {
@@ -56,12 +68,14 @@ const char* fault_name(Fault fault) {
     case Fault::kRestoreEnd: return "phy_restore_end";
     case Fault::kRestoreStart: return "phy_restore_start";
     case Fault::kLengthEarly: return "phy_length_early";
+    case Fault::kRefuseStart: return "phy_refused_before_dout";
     default: return "phy_length_late";
   }
 }
 
 bool refuses(Fault fault) {
-  return fault == Fault::kRefuse || fault == Fault::kRestoreEnd || fault == Fault::kRestoreStart;
+  return fault == Fault::kRefuse || fault == Fault::kRestoreEnd || fault == Fault::kRestoreStart ||
+         fault == Fault::kRefuseStart;
 }
 
 // One armed PHY fault, and what it did once it fired
@@ -95,6 +109,7 @@ struct PendingJob {
   int level_index = -1;
   uint64_t estimate = 0;
   ErrorDraw draw;
+  uint64_t set_freed = 0;   // release that ended a wait with both sets HELD
 };
 
 // What ended a job, worked out from the PHY and AXI logs
@@ -188,9 +203,14 @@ class Stream {
   ErrorDraw draw_error(ryg::Descriptor& desc);
   bool arm_phy(Fault fault, const ryg::Descriptor& desc);
   void draw_write_error(const ryg::Descriptor& desc, ErrorDraw& draw, bool record = true);
-  void draw_read_error(const ryg::Descriptor& desc, ErrorDraw& draw);
+  void draw_read_error(const ryg::Descriptor& desc, ErrorDraw& draw, int page = -1);
+  bool arm_restore_start(const ryg::Descriptor& desc, ErrorDraw& draw);
+  bool draw_set_wait_stop(ryg::Descriptor& desc, ErrorDraw& draw);
   uint64_t reads_ahead(const ryg::Descriptor& desc) const;
-  void limit_holds(ryg::Descriptor& desc) const;
+  bool both_held() const;
+  void release_for_waiting(int set);
+  bool ended_while_waiting();
+  int set_taken(const PendingJob& job, const Outcome& outcome);
   void settle_plans();
   bool phy_fault_open();
   uint64_t expiry(const PhyPlan& plan) const;
@@ -223,6 +243,7 @@ class Stream {
   int restore_target_ = -1;
   int restore_index_ = -1;
   bool restore_addr_next_ = false;
+  size_t restore_change_entry_ = 0;   // feature command that set it
 
   uint64_t worst_abort_idle_ = 0;
   int aborts_ = 0;
@@ -579,7 +600,7 @@ ryg::Descriptor Stream::draw_job(bool& limit_case) {
     desc.hist_dump = rng_.chance(0.5);
     desc.classify = rng_.chance(0.35);
     desc.llr = desc.classify && rng_.chance(0.7);
-    desc.hold = rng_.chance(0.2);
+    desc.hold = rng_.chance(errors() ? 0.35 : 0.2);
     if (desc.page_beats >= 256 && rng_.chance(0.35)) {
       desc.window = true;
       const uint32_t last = desc.page_beats - 256;
@@ -741,13 +762,17 @@ void Stream::finish_one() {
   if (pending_.empty()) return;
   const PendingJob& job = pending_.front();
 
-  // Both sets held would keep a histogram job waiting forever
-  if (job.histogram && sb_.model().set_state(0) == ryg::SET_HELD &&
-      sb_.model().set_state(1) == ryg::SET_HELD) {
+  // Both sets held would keep a histogram job waiting forever. In the error
+  // streams the job first gets the time to fail while it waits.
+  if (job.histogram && both_held()) {
+    if (errors()) ++errors_["histogram_job_behind_both_held"];
+    const bool ended = errors() && ended_while_waiting();
     const int set = static_cast<int>(rng_.range(0, 1));
-    std::printf("release set %d for job %04x\n", set, job.desc.job_id);
-    sb_.release_set(set);
-    ++releases_;
+    if (!ended) {
+      std::printf("release set %d for job %04x\n", set, job.desc.job_id);
+      release_for_waiting(set);
+      ++releases_;
+    }
   }
   if (!errors()) {
     const JobReport report = sb_.finish(options_for(0));
@@ -785,14 +810,13 @@ void Stream::finish_all() {
 void Stream::maybe_release() {
   // Only where the model sees the set the next histogram job takes exactly as
   // the block does: both sets held, or no histogram job pending
-  const bool both = sb_.model().set_state(0) == ryg::SET_HELD &&
-                    sb_.model().set_state(1) == ryg::SET_HELD;
+  const bool both = both_held();
   bool histogram = false;
   for (const PendingJob& job : pending_) histogram = histogram || job.histogram;
   for (int set = 0; set < 2; ++set) {
     if (sb_.model().set_state(set) != ryg::SET_HELD || (histogram && !both)) continue;
     std::printf("release set %d\n", set);
-    sb_.release_set(set);
+    release_for_waiting(set);
     ++releases_;
     return;
   }
@@ -964,6 +988,10 @@ void Stream::abort_now(bool halted) {
       after_completion(job, outcome, report, true);
     }
 
+    if (errors() && code == RYG_STATUS_ABORTED && job.histogram &&
+        !RYG_COMP_SET_USED(report.comp_lo))
+      ++errors_["aborted_with_no_set"];
+
     // A histogram job that reached a DOUT had taken its set
     if (code == RYG_STATUS_ABORTED && job.histogram && report.first_entry >= 0) {
       bool dout = false;
@@ -1108,15 +1136,38 @@ uint64_t Stream::reads_ahead(const ryg::Descriptor& desc) const {
   return total;
 }
 
-// At most one set is HELD or about to be, so that every histogram job finds a
-// FREE set. A job that fails while it waits for a set ends with none, which
-// the model does not follow.
-void Stream::limit_holds(ryg::Descriptor& desc) const {
-  if (!desc.hold || !sb_.model().descriptor_valid(desc, sb_.level_entry(desc))) return;
-  int held = 0;
-  for (int set = 0; set < 2; ++set) held += sb_.model().set_state(set) == ryg::SET_HELD;
-  for (const PendingJob& job : pending_) held += job.valid && job.desc.hold;
-  desc.hold = held == 0;
+bool Stream::both_held() const {
+  return sb_.model().set_state(0) == ryg::SET_HELD && sb_.model().set_state(1) == ryg::SET_HELD;
+}
+
+// A release with both sets HELD ends the wait of the first histogram job
+// pending. A stop of that job before the release leaves it with no set.
+void Stream::release_for_waiting(int set) {
+  if (both_held())
+    for (PendingJob& job : pending_)
+      if (job.histogram) {
+        job.set_freed = bench_.cycle;
+        break;
+      }
+  sb_.release_set(set);
+}
+
+// The job at the head runs up to its first DOUT and holds it there for a set.
+// It ends in that wait only by a stop ahead of the DOUT, so once the DOUT is
+// held and no map read is open, a release cannot meet a stop.
+bool Stream::ended_while_waiting() {
+  const uint32_t held_before = sb_.read(RYG_CNT_DOUT_HOLD);
+  for (uint64_t waited = 0; waited < kSetWaitLimit; waited += 16) {
+    const uint32_t state = env_.status();
+    if (state & RYG_STATUS_COMP_VALID) {
+      std::printf("job %04x completed while it waited for a set\n", pending_.front().desc.job_id);
+      return true;
+    }
+    if (!(state & RYG_STATUS_AXI_BUSY) && sb_.read(RYG_CNT_DOUT_HOLD) != held_before) return false;
+    bench_.run(16);
+  }
+  ++errors_["set_wait_limit_reached"];
+  return false;
 }
 
 // Copies what a refusal did before the next one overwrites it, and closes
@@ -1154,7 +1205,7 @@ bool Stream::arm_phy(Fault fault, const ryg::Descriptor& desc) {
       error_rng_.range(0, static_cast<int64_t>(std::max<uint64_t>(1, reads_ahead(desc))) - 1));
   plan.burst = static_cast<int>(phy.bursts.size()) + ahead;
   const double part = error_rng_.uniform();
-  const int accepted = static_cast<int>(error_rng_.range(0, kRestoreEntries - 1));
+  int accepted = static_cast<int>(error_rng_.range(0, kRestoreEntries - 1));
 
   switch (fault) {
     case Fault::kStall: phy.stall_burst_part(plan.burst, part); break;
@@ -1176,6 +1227,12 @@ bool Stream::arm_phy(Fault fault, const ryg::Descriptor& desc) {
     }
     case Fault::kRestoreStart:
       plan.burst = -1;
+      phy.refuse_entries(-1, accepted);
+      break;
+    case Fault::kRefuseStart:
+      // Past the start marker and ahead of the first DOUT
+      plan.burst = -1;
+      accepted = static_cast<int>(error_rng_.range(kStartEntries, kFirstDoutEntry - 1));
       phy.refuse_entries(-1, accepted);
       break;
   }
@@ -1233,10 +1290,11 @@ void Stream::draw_write_error(const ryg::Descriptor& desc, ErrorDraw& draw, bool
               kPartNames[draw.write_part], desc.job_id);
 }
 
-void Stream::draw_read_error(const ryg::Descriptor& desc, ErrorDraw& draw) {
+void Stream::draw_read_error(const ryg::Descriptor& desc, ErrorDraw& draw, int page_drawn) {
   draw.read_error = true;
   draw.read_decode = error_rng_.chance(0.5);
-  const uint64_t page = static_cast<uint64_t>(error_rng_.range(0, desc.pages - 1));
+  const int64_t page_index = page_drawn >= 0 ? page_drawn : error_rng_.range(0, desc.pages - 1);
+  const uint64_t page = static_cast<uint64_t>(page_index);
   const uint64_t word = static_cast<uint64_t>(error_rng_.range(0, 2 * desc.page_beats - 1));
   const uint64_t address = desc.ref_base + page * desc.ref_stride + 8 * word;
   bench_.mem.add_error_range(address, address + 7, false, true, draw.read_decode);
@@ -1246,11 +1304,58 @@ void Stream::draw_read_error(const ryg::Descriptor& desc, ErrorDraw& draw) {
               static_cast<unsigned long long>(page), desc.job_id);
 }
 
+// A pending restore ahead of a job that runs alone. A histogram job takes a
+// FREE set while the restore runs, and with both sets HELD it ends without one.
+bool Stream::arm_restore_start(const ryg::Descriptor& desc, ErrorDraw& draw) {
+  finish_all();
+  const uint32_t state = env_.status();
+  if (!(state & RYG_STATUS_RESTORE_PEND) || (state & RYG_STATUS_JOB_ACTIVE) ||
+      RYG_STATUS_DESC_COUNT(state) != 0)
+    return false;
+  draw.restore_start = arm_phy(Fault::kRestoreStart, desc);
+  return draw.restore_start;
+}
+
+// A histogram job that will find both sets HELD waits ahead of its first DOUT.
+// Half of its error draws are stops that can end that wait. With the queue
+// drained, it is a timeout in the pending restore, or on one of its own entries
+// when none is pending. Otherwise it is an error on its first page's class map.
+bool Stream::draw_set_wait_stop(ryg::Descriptor& desc, ErrorDraw& draw) {
+  bool waits = both_held();
+  for (const PendingJob& job : pending_) waits = waits && !job.histogram;
+  if (!waits || !error_rng_.chance(0.5)) return false;
+
+  // PHY timeouts, with the job running alone
+  if (!phy_fault_open() && error_rng_.chance(0.5)) {
+    finish_all();
+    const uint32_t state = env_.status();
+    if (!(state & RYG_STATUS_JOB_ACTIVE) && RYG_STATUS_DESC_COUNT(state) == 0 && both_held()) {
+      const bool restore = (state & RYG_STATUS_RESTORE_PEND) != 0;
+      if (restore) draw.restore_start = arm_phy(Fault::kRestoreStart, desc);
+      const bool placed = restore ? draw.restore_start : arm_phy(Fault::kRefuseStart, desc);
+      if (placed) {
+        ++errors_[restore ? "drawn_set_wait_restore_start" : "drawn_set_wait_refusal"];
+        return true;
+      }
+    }
+  }
+
+  // Class map of the first page
+  ryg::Descriptor classified = desc;
+  classified.classify = true;
+  if (!sb_.model().descriptor_valid(classified, sb_.level_entry(classified))) return false;
+  desc = classified;
+  draw_read_error(desc, draw, 0);
+  ++errors_["drawn_set_wait_map_error"];
+  return true;
+}
+
 ErrorDraw Stream::draw_error(ryg::Descriptor& desc) {
   ErrorDraw draw;
   if (!errors() || !error_rng_.chance(options_.error_rate)) return draw;
   if (!sb_.model().descriptor_valid(desc, sb_.level_entry(desc))) return draw;
   const bool histogram = desc.order != ryg::ORDER_BISECTING;
+  if (histogram && draw_set_wait_stop(desc, draw)) return draw;
   const bool phy_free = !phy_fault_open();
   bool placed = false;
   if (desc.classify && error_rng_.chance(0.3)) {
@@ -1269,26 +1374,7 @@ ErrorDraw Stream::draw_error(ryg::Descriptor& desc) {
   } else if (pick < 36 && phy_free && histogram) {
     placed = arm_phy(Fault::kRestoreEnd, desc);
   } else if (pick < 48 && phy_free && (restore_pending_ || restore_unknown_)) {
-    // A pending restore ahead of a job that runs alone. The job bisects,
-    // because the specification leaves open whether a histogram job whose
-    // start restore times out has taken a set.
-    finish_all();
-    const uint32_t state = env_.status();
-    if ((state & RYG_STATUS_RESTORE_PEND) && !(state & RYG_STATUS_JOB_ACTIVE) &&
-        RYG_STATUS_DESC_COUNT(state) == 0) {
-      ryg::Descriptor search = desc;
-      search.order = ryg::ORDER_BISECTING;
-      search.window = search.hist_dump = search.classify = search.llr = search.hold = false;
-      search.start = static_cast<int>(
-          error_rng_.range(env_.profile.min_offset, env_.profile.max_offset));
-      search.step = static_cast<uint32_t>(error_rng_.range(1, 255));
-      search.bisect_target = static_cast<uint32_t>(error_rng_.range(0, 64 * desc.page_beats));
-      if (sb_.model().descriptor_valid(search, sb_.level_entry(search))) {
-        desc = search;
-        draw.restore_start = arm_phy(Fault::kRestoreStart, desc);
-        placed = draw.restore_start;
-      }
-    }
+    placed = arm_restore_start(desc, draw);
   } else if (pick < 58 && phy_free) {
     placed = arm_phy(Fault::kLengthEarly, desc);
   } else if (pick < 68 && phy_free) {
@@ -1539,6 +1625,7 @@ void Stream::apply(const PendingJob& job, const Outcome& outcome, JobOptions& op
     options.failed_status = outcome.status;
     options.stop_cycle = read_cut(job, outcome);
     options.started = outcome.started;
+    options.set_acquired = set_taken(job, outcome);
     return;
   }
   if (!outcome.write_error) return;
@@ -1555,6 +1642,24 @@ void Stream::apply(const PendingJob& job, const Outcome& outcome, JobOptions& op
   if (formed_by == 0 || outcome.write_error <= formed_by)
     options.record_status_alt = RYG_STATUS_AXI_WRITE_ERROR;
   ++errors_[options.record_status_alt < 0 ? "record_shows_ok" : "record_status_open"];
+}
+
+// A job that waited with both sets HELD and stopped before the release that
+// ended the wait took no set. A stop within a few cycles of that release may
+// go either way, and the completion tells which.
+int Stream::set_taken(const PendingJob& job, const Outcome& outcome) {
+  if (!job.histogram || job.set_freed == 0) return -1;
+  if (outcome.event + kReleaseNear < job.set_freed) {
+    ++errors_["stop_before_release"];
+    return 0;
+  }
+  if (outcome.event > job.set_freed + kReleaseNear) return -1;
+  ++errors_["stop_meets_release"];
+  const uint32_t lo = sb_.read(RYG_COMP_LO);
+  std::printf("job %04x: stop in cycle %llu, release in cycle %llu, set_used %u\n",
+              job.desc.job_id, static_cast<unsigned long long>(outcome.event),
+              static_cast<unsigned long long>(job.set_freed), RYG_COMP_SET_USED(lo));
+  return RYG_COMP_SET_USED(lo) ? -1 : 0;
 }
 
 bool Stream::abort_near(uint64_t cycle) const {
@@ -1586,6 +1691,9 @@ void Stream::after_completion(const PendingJob& job, const Outcome& outcome,
                      kPartNames[job.draw.write_part])];
   if (in_abort) ++errors_[kind + "_before_abort"];
   if (!outcome.status) return;
+  if (outcome.restore_start && job.histogram) ++errors_["phy_restore_start_histogram"];
+  if (job.histogram && !RYG_COMP_SET_USED(report.comp_lo))
+    ++errors_["stop_waiting_for_set_" + kind];
 
   // One flush within 8 cycles of the event
   const uint64_t event = outcome.event;
@@ -1620,6 +1728,13 @@ void Stream::after_completion(const PendingJob& job, const Outcome& outcome,
     std::printf("job %04x: restore not judged, an entry transferred after the stop\n",
                 desc.job_id);
   } else {
+    // A stop between the feature command of the job's own first level change
+    // and its address leaves the job's level pending, which no entry names
+    if (restore_pending_ && restore_addr_next_ && report.first_entry >= 0 &&
+        restore_change_entry_ > static_cast<size_t>(report.first_entry)) {
+      restore_index_ = job.level_index;
+      ++errors_["stop_inside_first_level_change"];
+    }
     restore_check_.active = true;
     restore_check_.pending = restore_pending_;
     restore_check_.target = restore_target_;
@@ -1792,6 +1907,7 @@ void Stream::track_restore(uint64_t until_cycle) {
       restore_unknown_ = false;
       restore_target_ = entry.target;
       restore_addr_next_ = true;
+      restore_change_entry_ = restore_cursor_;
     }
     if (entry.kind == RYG_PHY_TIMING && entry.arg == kEndMarker) restore_pending_ = false;
   }
@@ -1822,7 +1938,6 @@ void Stream::run() {
       fit_budget(desc, limit_case);
       desc.target = static_cast<uint32_t>(
           pick_target(ryg::level_table_index(desc.mode, desc.level)));
-      if (errors()) limit_holds(desc);
       const ErrorDraw draw = draw_error(desc);
       make_room();
       push(desc, draw);
