@@ -263,14 +263,30 @@ TestRegistration phy_error_before_map_error("phy_error_before_map_error", [](Tes
              "no flush within 8 cycles of the length error");
   env.expect(outstanding > 0, "no map read of page 2 outstanding at the length error");
 
+  // The drained beats of page 2's map carried the errors, all after the flush
+  size_t error_beats = 0;
+  uint64_t first_error = 0;
+  for (const AxiErrorBeat& beat : env.bench.mem.read_errors) {
+    if (beat.address < map_address(desc, 2) || beat.address > map_last_byte(desc, 2)) continue;
+    if (!error_beats++) first_error = beat.cycle;
+  }
+  std::printf("%zu map error beats drained, the first in cycle %llu\n", error_beats,
+              static_cast<unsigned long long>(first_error));
+  env.expect(error_beats > 0, "no error beat of page 2's map was drained");
+  env.expect(!error_beats || first_error > flush,
+             format("map error beat in cycle %llu, not after the flush in cycle %llu",
+                    static_cast<unsigned long long>(first_error),
+                    static_cast<unsigned long long>(flush)));
+
   env.bench.mem.clear_error_ranges();
   default_memory(env);
   const JobReport report = env.sb.finish();
   check_restore_ahead(env, report, flush);
   if (report.first_entry >= 0) {
     const uint64_t start = env.bench.phy.entries[static_cast<size_t>(report.first_entry)].cycle;
-    std::printf("%zu flushes between the length error's flush and the next job's start\n",
-                flushes_between(env, flush + 1, start));
+    const size_t later = flushes_between(env, flush + 1, start);
+    std::printf("%zu flushes between the length error's flush and the next job's start\n", later);
+    env.sb.check_equal("flushes after the drained map errors", later, 0);
   }
 });
 
@@ -345,9 +361,7 @@ TestRegistration write_error_then_phy_error("write_error_then_phy_error", [](Tes
 // Write error on the job record and on a page record
 // ----------------------------------------------------------------------------
 // The record's last beat fails, so its first burst lands and shows the status
-// known when the record was formed. The model writes the completion's status
-// into the record, so the field is checked here and then given the model's
-// value before the scoreboard compares the rest.
+// known when the record was formed
 void record_error_job(TestEnv& env, bool decode_error) {
   ryg::Descriptor desc = short_job(env);
   desc.hist_dump = true;
@@ -369,11 +383,10 @@ void record_error_job(TestEnv& env, bool decode_error) {
   const uint64_t beat = env.bench.mem.read(address);
   env.sb.check_equal(format("%s: job record status", kind), (beat >> kRecordStatusShift) & 0xF,
                      RYG_STATUS_OK);
-  env.bench.mem.write(address, (beat & ~(0xFull << kRecordStatusShift)) |
-                                   (uint64_t(RYG_STATUS_AXI_WRITE_ERROR) << kRecordStatusShift));
 
   JobOptions options;
   options.failed_status = RYG_STATUS_AXI_WRITE_ERROR;
+  options.record_status = RYG_STATUS_OK;
   env.sb.finish(options);
   env.bench.mem.clear_error_ranges();
 }
@@ -402,8 +415,7 @@ TestRegistration record_write_error("record_write_error", [](TestEnv& env) {
 // Write error on the last page record of an LLR job
 // ----------------------------------------------------------------------------
 // The error response may come before or after the job record is formed, so
-// the record may show OK or AXI_WRITE_ERROR. Either is accepted and then given
-// the model's value before the scoreboard compares the rest.
+// the record may show OK or AXI_WRITE_ERROR
 TestRegistration page_write_error_llr("page_write_error_llr", [](TestEnv& env) {
   env.start();
   env.configure("vendor_a", RYG_MODE_MLC);
@@ -449,11 +461,11 @@ TestRegistration page_write_error_llr("page_write_error_llr", [](TestEnv& env) {
                 status == RYG_STATUS_OK ? "OK" : "AXI_WRITE_ERROR");
     env.expect(status == RYG_STATUS_OK || status == RYG_STATUS_AXI_WRITE_ERROR,
                format("job record status %llu", static_cast<unsigned long long>(status)));
-    env.bench.mem.write(address, (beat & ~(0xFull << kRecordStatusShift)) |
-                                     (uint64_t(RYG_STATUS_AXI_WRITE_ERROR) << kRecordStatusShift));
 
     JobOptions options;
     options.failed_status = RYG_STATUS_AXI_WRITE_ERROR;
+    options.record_status = RYG_STATUS_OK;
+    options.record_status_alt = RYG_STATUS_AXI_WRITE_ERROR;
     const JobReport report = env.sb.finish(options);
     if (entry.llr)
       env.expect(RYG_COMP_VALLEY_VALID(report.comp_hi), "LLR pass skipped after a write error");
@@ -1097,9 +1109,9 @@ TestRegistration error_while_sets_held("error_while_sets_held", [](TestEnv& env)
               issued, (state & RYG_STATUS_COMP_VALID) ? "posted" : "not posted");
 
   // Both sets stay HELD with their contents whatever the job did
-  auto check_held = [&](const char* when) {
+  auto check_held = [&](const char* when, int first_set) {
     const uint32_t now = env.status();
-    for (int set = 0; set < 2; ++set) {
+    for (int set = first_set; set < 2; ++set) {
       env.sb.check_equal(format("set %d state %s", set, when), RYG_STATUS_SET_STATE(now, set),
                          RYG_SET_HELD);
       const ryg::HistSet seen = env.sb.read_set(set);
@@ -1112,9 +1124,7 @@ TestRegistration error_while_sets_held("error_while_sets_held", [](TestEnv& env)
   };
 
   if (state & RYG_STATUS_COMP_VALID) {
-    // The job ran its templates while it waited and timed out without a set.
-    // The scoreboard's model always gives a failed job a set, so this ending
-    // is checked here and the block is reset before going on.
+    // The job ran its templates while it waited and timed out without a set
     const uint32_t lo = env.sb.read(RYG_COMP_LO);
     const uint32_t hi = env.sb.read(RYG_COMP_HI);
     std::printf("completion %08x %08x\n", lo, hi);
@@ -1127,18 +1137,29 @@ TestRegistration error_while_sets_held("error_while_sets_held", [](TestEnv& env)
     env.expect(issued > 0, "completion of a waiting job with no PHY entry");
     env.expect(!(state & (RYG_STATUS_HALTED | RYG_STATUS_RESTORE_PEND)),
                format("STATUS %08x after a timeout ahead of any level change", state));
-    check_held("after the timeout");
+    check_held("after the timeout", 0);
     env.expect(wait_axi_quiet(env), "AXI never quiet");
     const uint64_t address = record_address(desc, 0);
     env.expect(env.bench.mem.written_since(address, pushed), "job record never written");
     const uint64_t beat = env.bench.mem.read(address);
     env.sb.check_equal("job record beat 0", beat,
                        desc.job_id | (uint64_t(RYG_STATUS_PHY_TIMEOUT) << kRecordStatusShift));
+
+    JobOptions options = failed_with(RYG_STATUS_PHY_TIMEOUT);
+    options.set_acquired = 0;
+    options.started = marker_entry(env, entries, kStartMarker, 0) < env.bench.phy.entries.size();
+    const JobReport report = env.sb.finish(options);
+    env.expect(report.reads.empty(), format("%zu pages read by a job with no set",
+                                            report.reads.size()));
+    check_held("after the completion", 0);
+
+    // Set 0 is released, the next job takes it and set 1 keeps its contents
     env.bench.dies[0].set_rb_stuck(false);
-    env.sb.command(RYG_CMD_POP);
-    env.reset_block();
-    env.configure("vendor_a", RYG_MODE_SLC);
-    env.run(short_job(env));
+    env.sb.write(RYG_WATCHDOG, 0);
+    env.sb.release_set(0);
+    const JobReport next = env.run(short_job(env));
+    env.sb.check_equal("set of the next job", RYG_COMP_SET_INDEX(next.comp_lo), 0);
+    check_held("after the next job", 1);
     return;
   }
 
@@ -1147,7 +1168,7 @@ TestRegistration error_while_sets_held("error_while_sets_held", [](TestEnv& env)
                  env.bench.phy.flush_cycles.back() < pushed,
              "PHY error while waiting without a completion");
   env.expect(state & RYG_STATUS_JOB_ACTIVE, format("STATUS %08x, job not active", state));
-  check_held("while the job waits");
+  check_held("while the job waits", 0);
   env.sb.release_set(0);
   env.sb.finish(failed_with(RYG_STATUS_PHY_TIMEOUT));
   env.bench.dies[0].set_rb_stuck(false);
