@@ -35,13 +35,13 @@ module ryg_ram_1p #(
     localparam int unsigned TailDepth = Depth % 1024;
     localparam int unsigned Rows = FullRows + ((TailDepth != 0) ? 1 : 0);
     localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned RowSlots = (Rows > 1) ? 2 ** RowBits : 1;
     localparam int unsigned PadWidth = Columns * MacroWidth;
 
     logic [PadWidth-1:0]               data_pad;
     logic [PadWidth-1:0]               mask_pad;
-    logic [    Rows-1:0][PadWidth-1:0] row_read_data;
+    logic [RowSlots-1:0][PadWidth-1:0] row_read_data;
     logic [ RowBits-1:0]               row_select;
-    logic [ RowBits-1:0]               row_select_q;
 
     assign data_pad = PadWidth'(write_data);
     assign mask_pad = PadWidth'(write_mask);
@@ -50,12 +50,6 @@ module ryg_ram_1p #(
       assign row_select = RowBits'(addr[AddrBits-1:10]);
     end else begin : g_row_single
       assign row_select = '0;
-    end
-
-    always_ff @(posedge clk) begin
-      if (enable && !write) begin
-        row_select_q <= row_select;
-      end
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
@@ -76,7 +70,24 @@ module ryg_ram_1p #(
       end
     end
 
-    assign read_data = row_read_data[row_select_q][Width-1:0];
+    // Row slots past the last row read zero, so every row select is defined
+    for (genvar row = Rows; row < RowSlots; row++) begin : g_row_spare
+      assign row_read_data[row] = '0;
+    end
+
+    if (Rows > 1) begin : g_row_mux
+      logic [RowBits-1:0] row_select_q;
+
+      always_ff @(posedge clk) begin
+        if (enable && !write) begin
+          row_select_q <= row_select;
+        end
+      end
+
+      assign read_data = row_read_data[row_select_q][Width-1:0];
+    end else begin : g_row_one
+      assign read_data = row_read_data[0][Width-1:0];
+    end
 `endif
   end else begin : g_flops
     // -------------------------------------------------------------------------
