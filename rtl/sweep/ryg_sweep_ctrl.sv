@@ -390,16 +390,34 @@ module ryg_sweep_ctrl
   // Reference map requests
   // ---------------------------------------------------------------------------
   logic                                     fetch_valid_q;
+  logic                                     fetch_settle_q;
   fetch_req_t                               fetch_req_q;
   logic       [          PageCountBits-1:0] fetch_next_q;
+  logic                                     fetch_offered;
   logic                                     fetch_taken;
   logic       [AxiAddrBits-1:RefStrideBits] fetch_upper_next_q;
   logic       [            RefStrideBits:0] fetch_lower_sum;
+  logic       [            RefStrideBits:0] fetch_lower_sum_q;
 
-  assign fetch_taken = fetch_valid_q && fetch_sweep_req_ready;
+  // The low half of the next map address is added a cycle ahead, so no request
+  // is offered in the cycle after the address was loaded or advanced
+  assign fetch_offered = fetch_valid_q && !fetch_settle_q;
+  assign fetch_taken = fetch_offered && fetch_sweep_req_ready;
 
   // Next map address, with the upper bits incremented ahead of the carry
   assign fetch_lower_sum = {1'b0, fetch_req_q.addr[RefStrideBits-1:0]} + {1'b0, desc_q.ref_stride};
+
+  always_ff @(posedge clk) begin
+    fetch_lower_sum_q <= fetch_lower_sum;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_settle_q <= 1'b0;
+    end else begin
+      fetch_settle_q <= run_start || fetch_taken;
+    end
+  end
 
   // Withdrawn as the stop rises, because the fetch would start a load taken
   // in the stop cycle.
@@ -428,11 +446,11 @@ module ryg_sweep_ctrl
     end else if (fetch_taken) begin
       fetch_req_q.buffer <= !fetch_req_q.buffer;
       fetch_req_q.addr <= {
-        fetch_lower_sum[RefStrideBits] ? fetch_upper_next_q
-                                       : fetch_req_q.addr[AxiAddrBits-1:RefStrideBits],
-        fetch_lower_sum[RefStrideBits-1:0]
+        fetch_lower_sum_q[RefStrideBits] ? fetch_upper_next_q
+                                         : fetch_req_q.addr[AxiAddrBits-1:RefStrideBits],
+        fetch_lower_sum_q[RefStrideBits-1:0]
       };
-      if (fetch_lower_sum[RefStrideBits]) begin
+      if (fetch_lower_sum_q[RefStrideBits]) begin
         fetch_upper_next_q <= fetch_upper_next_q + 1'b1;
       end
     end
@@ -726,7 +744,7 @@ module ryg_sweep_ctrl
   assign sweep_hist_acquire         = acquire_q;
   assign sweep_hist_hold            = desc_q.capture.hold;
   assign sweep_hist_drain           = drain_q;
-  assign sweep_fetch_req_valid      = fetch_valid_q;
+  assign sweep_fetch_req_valid      = fetch_offered;
   assign sweep_fetch_req            = fetch_req_q;
   assign sweep_llr_start            = llr_start_q;
   assign sweep_wr_page_valid        = page_valid_q;
