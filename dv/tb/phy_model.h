@@ -109,6 +109,17 @@ class PhyModel {
   std::vector<PhyEntry> entries;
   std::vector<PhyBurst> bursts;
   std::vector<uint64_t> flush_cycles;   // flush cycles outside reset
+  // First flush cycle at or after cycle, 0 when none
+  uint64_t first_flush_from(uint64_t cycle) const {
+    for (uint64_t flush : flush_cycles)
+      if (flush >= cycle) return flush;
+    return 0;
+  }
+  size_t flushes_between(uint64_t first, uint64_t last) const {
+    size_t count = 0;
+    for (uint64_t flush : flush_cycles) count += flush >= first && flush <= last;
+    return count;
+  }
   uint64_t stall_cycles = 0;        // beat presented, data_ready low, outside reset
   uint64_t ready_low_cycles = 0;    // data_ready low outside reset
   uint64_t stray_beats_sent = 0;    // beats sent after a flush

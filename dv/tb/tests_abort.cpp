@@ -114,12 +114,6 @@ void check_restore_ahead(TestEnv& env, const JobReport& next, uint64_t since_cyc
               static_cast<unsigned long long>(start_cycle));
 }
 
-uint64_t first_flush_after(TestEnv& env, uint64_t cycle) {
-  for (uint64_t flush : env.bench.phy.flush_cycles)
-    if (flush + 1 >= cycle) return flush;
-  return 0;
-}
-
 struct AbortFigures {
   uint64_t written = 0;
   uint64_t idle_after = 0;
@@ -418,7 +412,7 @@ void abort_at(TestEnv& env, Point point) {
   ryg::Descriptor next = running_job(env, point, setup.level);
   if (next.classify) env.write_class_maps(next);
   const JobReport report = env.run(next);
-  check_restore_ahead(env, report, first_flush_after(env, figures.written), pending);
+  check_restore_ahead(env, report, env.bench.phy.first_flush_from(figures.written - 1), pending);
   env.sb.check_equal("status of the next job", RYG_COMP_STATUS(report.comp_lo), RYG_STATUS_OK);
   std::printf("abort written in cycle %llu, engine idle by cycle %llu\n",
               static_cast<unsigned long long>(figures.written),
@@ -621,7 +615,7 @@ TestRegistration abort_full_map_fetch("abort_full_map_fetch", [](TestEnv& env) {
   env.bench.mem.r_latency_max = 16;
   const JobReport report = env.sb.finish();
   env.sb.check_equal("status of the next job", RYG_COMP_STATUS(report.comp_lo), RYG_STATUS_OK);
-  check_restore_ahead(env, report, first_flush_after(env, figures.written), pending);
+  check_restore_ahead(env, report, env.bench.phy.first_flush_from(figures.written - 1), pending);
 });
 
 }  // namespace

@@ -52,18 +52,6 @@ uint64_t map_last_byte(const ryg::Descriptor& desc, uint32_t page) {
   return map_address(desc, page) + 16ull * desc.page_beats - 1;
 }
 
-uint64_t first_flush_from(TestEnv& env, uint64_t cycle) {
-  for (uint64_t flush : env.bench.phy.flush_cycles)
-    if (flush >= cycle) return flush;
-  return 0;
-}
-
-size_t flushes_between(TestEnv& env, uint64_t first, uint64_t last) {
-  size_t count = 0;
-  for (uint64_t flush : env.bench.phy.flush_cycles) count += flush >= first && flush <= last;
-  return count;
-}
-
 // Index of the first entry from `from` on with the given TIMING marker
 size_t marker_entry(TestEnv& env, size_t from, unsigned marker, int target) {
   const auto& entries = env.bench.phy.entries;
@@ -205,7 +193,7 @@ TestRegistration map_error_before_phy_error("map_error_before_phy_error", [](Tes
   if (env.bench.phy.bursts.size() <= stalled) return;
   const PhyBurst& burst = env.bench.phy.bursts[stalled];
   const uint64_t expiry = burst.last_cycle + kWatchdog;
-  const uint64_t flush = first_flush_from(env, burst.last_cycle);
+  const uint64_t flush = env.bench.phy.first_flush_from(burst.last_cycle);
   std::printf("stalled burst's last beat in cycle %llu, %d map reads outstanding, flush in cycle "
               "%llu, expiry due %llu\n",
               static_cast<unsigned long long>(burst.last_cycle), outstanding,
@@ -223,7 +211,7 @@ TestRegistration map_error_before_phy_error("map_error_before_phy_error", [](Tes
   check_restore_ahead(env, report, flush);
   env.bench.run(kWatchdog + 200);
   env.sb.check_equal("flushes after the failed job",
-                     flushes_between(env, flush + 1, env.bench.cycle), 0);
+                     env.bench.phy.flushes_between(flush + 1, env.bench.cycle), 0);
 });
 
 TestRegistration phy_error_before_map_error("phy_error_before_map_error", [](TestEnv& env) {
@@ -255,7 +243,7 @@ TestRegistration phy_error_before_map_error("phy_error_before_map_error", [](Tes
   env.expect(env.bench.phy.bursts.size() > faulty, "the faulty burst never started");
   if (env.bench.phy.bursts.size() <= faulty) return;
   const PhyBurst& burst = env.bench.phy.bursts[faulty];
-  const uint64_t flush = first_flush_from(env, burst.fault_cycle);
+  const uint64_t flush = env.bench.phy.first_flush_from(burst.fault_cycle);
   std::printf("faulty beat in cycle %llu, flush in cycle %llu, %d map reads outstanding\n",
               static_cast<unsigned long long>(burst.fault_cycle),
               static_cast<unsigned long long>(flush), outstanding);
@@ -284,7 +272,7 @@ TestRegistration phy_error_before_map_error("phy_error_before_map_error", [](Tes
   check_restore_ahead(env, report, flush);
   if (report.first_entry >= 0) {
     const uint64_t start = env.bench.phy.entries[static_cast<size_t>(report.first_entry)].cycle;
-    const size_t later = flushes_between(env, flush + 1, start);
+    const size_t later = env.bench.phy.flushes_between(flush + 1, start);
     std::printf("%zu flushes between the length error's flush and the next job's start\n", later);
     env.sb.check_equal("flushes after the drained map errors", later, 0);
   }
@@ -315,7 +303,7 @@ TestRegistration write_error_then_phy_error("write_error_then_phy_error", [](Tes
   env.sb.push(desc);
   const JobReport report = env.sb.finish(failed_with(RYG_STATUS_PHY_TIMEOUT));
 
-  const uint64_t flush = first_flush_from(env, pushed);
+  const uint64_t flush = env.bench.phy.first_flush_from(pushed);
   env.expect(env.bench.mem.error_responses.size() > responses, "no write error response");
   if (env.bench.mem.error_responses.size() > responses)
     env.expect(env.bench.mem.error_responses[responses] < flush,
@@ -343,7 +331,7 @@ TestRegistration write_error_then_phy_error("write_error_then_phy_error", [](Tes
   const uint64_t second_pushed = env.bench.cycle;
   env.sb.push(second);
   env.sb.finish(failed_with(RYG_STATUS_PHY_TIMEOUT));
-  const uint64_t second_flush = first_flush_from(env, second_pushed);
+  const uint64_t second_flush = env.bench.phy.first_flush_from(second_pushed);
   env.expect(env.bench.mem.error_responses.size() > responses_before,
              "no error response on the job record");
   if (env.bench.mem.error_responses.size() > responses_before)
@@ -619,11 +607,13 @@ TestRegistration abort_meets_phy_error("abort_meets_phy_error", [](TestEnv& env)
     std::printf("abort at expiry %+d: written in cycle %llu, expiry %llu\n", offset,
                 static_cast<unsigned long long>(written), static_cast<unsigned long long>(expiry));
     const uint64_t flush_lower = written > 1 ? written - 1 : 0;
-    env.expect(flushes_between(env, flush_lower, written + kFlushAfterEvent) >= 1,
+    env.expect(env.bench.phy.flushes_between(flush_lower, written + kFlushAfterEvent) >= 1,
                format("abort at expiry %+d: no flush within 8 cycles of the abort", offset));
     env.expect(wait_axi_quiet(env), format("abort at expiry %+d: AXI never quiet", offset));
     env.sb.check_equal(format("abort at expiry %+d: flushes after the abort", offset),
-                       flushes_between(env, written + kFlushAfterEvent + 1, env.bench.cycle), 0);
+                       env.bench.phy.flushes_between(written + kFlushAfterEvent + 1,
+                                                     env.bench.cycle),
+                       0);
     env.expect(env.status() & RYG_STATUS_RESTORE_PEND,
                format("abort at expiry %+d: RESTORE_PEND clear", offset));
 
@@ -696,7 +686,7 @@ TestRegistration abort_meets_map_error("abort_meets_map_error", [](TestEnv& env)
     abort_and_measure(env, "meets_map_error", &written);
     env.bench.run_until([&]() { return outstanding >= 0; }, 100);
     env.bench.monitors.clear();
-    const uint64_t flush = first_flush_from(env, arm_at > 8 ? arm_at - 8 : 0);
+    const uint64_t flush = env.bench.phy.first_flush_from(arm_at > 8 ? arm_at - 8 : 0);
     std::printf("abort at map error %+d: error from cycle %llu with %d map reads in flight, abort "
                 "written in cycle %llu, first flush in cycle %llu\n",
                 offset, static_cast<unsigned long long>(arm_at), outstanding,
@@ -707,11 +697,13 @@ TestRegistration abort_meets_map_error("abort_meets_map_error", [](TestEnv& env)
       env.expect(outstanding > 0,
                  format("abort at map error %+d: no map read of page 2 in flight", offset));
     const uint64_t flush_lower = written > 1 ? written - 1 : 0;
-    env.expect(flushes_between(env, flush_lower, written + kFlushAfterEvent) >= 1,
+    env.expect(env.bench.phy.flushes_between(flush_lower, written + kFlushAfterEvent) >= 1,
                format("abort at map error %+d: no flush within 8 cycles of the abort", offset));
     env.expect(wait_axi_quiet(env), format("abort at map error %+d: AXI never quiet", offset));
     env.sb.check_equal(format("abort at map error %+d: flushes after the abort", offset),
-                       flushes_between(env, written + kFlushAfterEvent + 1, env.bench.cycle), 0);
+                       env.bench.phy.flushes_between(written + kFlushAfterEvent + 1,
+                                                     env.bench.cycle),
+                       0);
     const bool record_written = env.bench.mem.written_since(record_address(desc, 0), pushed);
     if (record_written)
       env.sb.check_equal(format("abort at map error %+d: job record status", offset),
@@ -764,7 +756,7 @@ TestRegistration own_restore_timeout_halt("own_restore_timeout_halt", [](TestEnv
   env.expect(stuck_at != 0, "the die never got stuck");
   env.sb.check_equal("pages done", RYG_COMP_PAGES(report.comp_hi), desc.pages);
 
-  const uint64_t flush = first_flush_from(env, stuck_at);
+  const uint64_t flush = env.bench.phy.first_flush_from(stuck_at);
   env.expect(restores_between(env, desc, stuck_at, flush) == 1,
              "the restore's level change to offset 0 did not reach the die");
   env.expect(marker_entry(env, first_entry, kEndMarker, 0) == env.bench.phy.entries.size(),
@@ -850,7 +842,7 @@ TestRegistration watchdog_lowered("watchdog_lowered", [](TestEnv& env) {
   env.sb.write(RYG_WATCHDOG, kShort / 2);
   uint64_t written = env.bench.cycle;
   env.sb.finish(failed_with(RYG_STATUS_PHY_TIMEOUT));
-  uint64_t flush = first_flush_from(env, written - 1);
+  uint64_t flush = env.bench.phy.first_flush_from(written - 1);
   std::printf("WATCHDOG lowered in cycle %llu, flush in cycle %llu\n",
               static_cast<unsigned long long>(written), static_cast<unsigned long long>(flush));
   env.expect(flush != 0 && flush <= written + 1 + kFlushAfterEvent,
@@ -877,7 +869,7 @@ TestRegistration watchdog_lowered("watchdog_lowered", [](TestEnv& env) {
   env.sb.finish(failed_with(RYG_STATUS_PHY_TIMEOUT));
   env.bench.monitors.clear();
   env.bench.dies[0].set_rb_stuck(false);
-  flush = first_flush_from(env, written - 1);
+  flush = env.bench.phy.first_flush_from(written - 1);
   std::printf("WATCHDOG lowered in cycle %llu, flush in cycle %llu\n",
               static_cast<unsigned long long>(written), static_cast<unsigned long long>(flush));
   env.expect(flush != 0 && flush <= written + 1 + kFlushAfterEvent,
@@ -924,7 +916,7 @@ TestRegistration watchdog_zero("watchdog_zero", [](TestEnv& env) {
   env.sb.write(RYG_WATCHDOG, kSecond);
   const uint64_t armed = env.bench.cycle;
   env.sb.finish(failed_with(RYG_STATUS_PHY_TIMEOUT));
-  const uint64_t flush = first_flush_from(env, armed);
+  const uint64_t flush = env.bench.phy.first_flush_from(armed);
   std::printf("WATCHDOG zero in cycle %llu, %u in cycle %llu, flush in cycle %llu\n",
               static_cast<unsigned long long>(zeroed), kSecond,
               static_cast<unsigned long long>(armed), static_cast<unsigned long long>(flush));
@@ -1038,11 +1030,11 @@ TestRegistration map_error_in_restore("map_error_in_restore", [](TestEnv& env) {
   env.sb.push(desc);
   env.sb.push(short_job(env));
   bool error_seen = env.bench.run_until([&]() {
-    return first_flush_from(env, pushed) != 0;
+    return env.bench.phy.first_flush_from(pushed) != 0;
   }, 200000);
   env.expect(error_seen, "no flush after the map read error");
   env.bench.monitors.clear();
-  const uint64_t flush = first_flush_from(env, pushed);
+  const uint64_t flush = env.bench.phy.first_flush_from(pushed);
   env.bench.phy.cmd_ready_probability = 1.0;
 
   const size_t start = marker_entry(env, first_entry, kStartMarker, 0);
