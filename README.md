@@ -57,7 +57,7 @@ C++ harness, and has its own section at the end of this file.
 - An 8-entry job queue with a reserved completion slot per job, abort, PHY
   watchdog, pending level restore and error statuses.
 
-This is release 1.0 (the VERSION register reads 0x0001_0000).
+This is release 1.1 (the VERSION register reads 0x0001_0001).
 
 The specification is `doc/interface.rst`, the unit structure
 `doc/microarchitecture.rst`, and the review of the plan
@@ -102,10 +102,12 @@ The top-level tests drive the block from a C++ harness with a die model
 (seeded Gaussian mixtures per state, read noise and retention shift), a PHY
 model and an AXI memory model, and check every completion, record, histogram
 and window dump against a transaction-level reference model that is itself
-checked against NumPy (`make check-model`). Besides the directed tests, three
-random job streams run 20 to 40 jobs a seed over every mode, order, vendor
-profile, flag and page length, with random back-pressure, host readback,
-aborts and resets (`doc/test_plan.rst`, section 2.1).
+checked against NumPy (`make check-model`). Besides the directed tests, four
+random job streams run 20 to 100 jobs a seed over every mode, order, vendor
+profile, flag and page length, with random back-pressure, aborts, resets, PHY
+timeouts and length errors, and SLVERR and DECERR on AXI writes and class-map
+reads. They compare bins read by the host during sweeps and judge the
+counters after every abort and error (`doc/test_plan.rst`, section 2.1).
 
 ## Measured results
 
@@ -120,20 +122,20 @@ figures are the worst over the 73 runs of `dv/tests/top_tests.txt`.
 | LLR error against the NumPy log2 ratio, counts up to 2^32 | at most 1/16 | 0.0020 | `make test-llr` |
 | log2 converter error, counts up to 2^40 | | 0.00008 | `make test-llr` |
 | DOUT hold cycles after a job's first read, classified multi-page job | 0 | 0 | `make test-top` |
-| Setup slack at 64 MHz, worst unit, slow corner (1.08 V, 125 C) | 0 or more | +1.671 ns | `make pnr` |
+| Setup slack at 64 MHz, worst unit, slow corner (1.08 V, 125 C) | 0 or more | +0.934 ns | `make pnr` |
 | Hold slack, worst unit, slow corner | 0 or more | +0.344 ns | `make pnr` |
-| Setup slack at 64 MHz, worst unit, fast corner (1.32 V, -40 C) | 0 or more | +4.340 ns | `make pnr` |
-| Hold slack, worst unit, fast corner | 0 or more | +0.165 ns | `make pnr` |
+| Setup slack at 64 MHz, worst unit, fast corner (1.32 V, -40 C) | 0 or more | +3.849 ns | `make pnr` |
+| Hold slack, worst unit, fast corner | 0 or more | +0.190 ns | `make pnr` |
 | Unrouted nets and router DRC violations, every unit | 0 | 0 and 0 | `make pnr` |
-| Cells of the full-size block, SRAM macros, macro area | | 138,608, 50, 7.05 mm² | `make synth` |
-| Setup slack of the full-size block by the layout estimate, slow corner | | +1.40 ns | `make synth` |
+| Cells of the full-size block, SRAM macros, macro area | | 138,913, 50, 7.05 mm² | `make synth` |
+| Setup slack of the full-size block by the layout estimate, slow corner | | +1.02 ns | `make synth` |
 | Line and branch coverage of the RTL | 90% | 99.2% and 99.7% | `make coverage` |
 | Cover points of the test plan hit | all | 109 of 109 | `make coverage` |
 | Mutant rows killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30 (23 killed, 5 equivalent, 2 waived) | `make mutants` |
 
 ## Layout
 
-The full-size block is 138,608 cells, so `make pnr` lays it out unit by unit,
+The full-size block is 138,913 cells, so `make pnr` lays it out unit by unit,
 with the stock OpenROAD-flow-scripts on IHP SG13G2, from one configuration
 (`syn/layout/config.mk`) and one set of constraints (`syn/layout/ryg_rls.sdc`)
 at 64 MHz, with separate minimum and maximum delays on every port. The units
@@ -155,29 +157,29 @@ Each line gives an open issue and its reason.
 - The block uses 50 SRAM macros and 7.05 mm² of macro area, against about 24
   macros and 4.4 mm² in the original budget, because the page state holds three
   bits and the class map two bits per cell.
-- With ideal clocks and unbuffered fan-out, the sweep controller's reference
-  address plus its stride meets 64 MHz in synthesis by 0.07 ns only, and it
-  has missed by up to 0.53 ns in builds that differed only elsewhere. The
-  sweep controller meets timing in layout with 4.08 ns to spare.
+- The whole-block setup slack of `make synth` by the layout estimate has
+  ranged from +0.55 to +1.40 ns over builds whose changes lay off the worst
+  path, because synthesis trades spare time for area. Every unit meets 64 MHz
+  in layout, the whole delta engine with the least to spare (+0.93 ns,
+  `make pnr`).
 - Back-to-back reads of odd-length pages, and pages under 16 beats, delay the
   next DOUT by a few cycles. The PHY is never stalled.
 - The block does not check the template programming rules of the
   specification (one DOUT per page-read template, encodable offset limits).
-- Some proofs are bounded: the delta engine's FIFO room (15 cycles from reset)
-  and the writer's WLAST count (18 cycles). The abort proof covers the sweep
-  controller with the delta engine, sequencer and histogram update path
-  assumed quiet within 23 cycles (`dv/formal/README.rst`).
-- Relaxing the delta engine's credit lag limit from 2 to 7 queued beats was
-  caught neither by its proof nor by simulation, so the margin of that limit is
-  not known.
+- Some proofs are bounded: the delta engine's FIFO room and level (15 cycles
+  from reset) and the writer's WLAST count (18 cycles). The abort proof covers
+  the sweep controller with the delta engine, sequencer and histogram update
+  path assumed quiet within 23 cycles (`dv/formal/README.rst`).
 - Verilator 5.052 does not fail a concurrent assertion whose antecedent holds a
   `##1` and whose consequent is an `||` of terms. Such checker properties are
   checked only in the team simulator's runs.
 - The same-cycle meetings of a host release with a set becoming HELD, and of
   RESUME with a halt, are checked in the unit testbenches only.
-- The random streams do not compare bins read during a sweep, do not judge
-  counters in segments with an abort, and draw no PHY or AXI errors, which the
-  directed tests cover.
+- The random streams bound a bin read in a filling set from above only,
+  because the specification gives no time by which a completed read's update
+  is visible.
+- A burst that the PHY ends short without a last flag holds the next DOUT, so
+  the job ends with PHY_TIMEOUT, or waits for an abort while WATCHDOG is 0.
 - The gate-level runs use zero delay, and the SRAM models give read data at
   the clock edge rather than 5 to 9 ns after it.
 
