@@ -86,6 +86,13 @@ job record, histogram dump, page or read records or window dump, or, when they
 classify, on a random beat of a class map. About one error in seven comes with
 a write error in the same job.
 
+The error streams let both sets be HELD. A histogram job that will wait for a
+set gets, in half of its error draws, a stop that ends the wait: a timeout in
+the pending restore, a timeout on one of its own entries before the first
+DOUT, or an error on its first page's class map. Such a job completes with no
+set, and a release that meets its stop is judged by the completion's
+set_used.
+
 The ending of every job is worked out from the PHY and AXI logs. The first
 stopping error decides the status, a write error replaces only OK, and the
 reference model gives the completion, records and histogram of the reads
