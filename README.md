@@ -84,15 +84,16 @@ make test-reset-x     # the synthesized netlist from unknown state through reset
 ```
 
 `.ci/run` installs the packages it needs and runs the targets of the first
-group, from `lint` to `mutants`, for both blocks. On a clean clone it took
-1,994 s (about 33 minutes) on an eight-core machine that other jobs shared:
-488 s for `make test`, 536 s for `make coverage` and 543 s for the 60 rows of
-`make mutants`.
+group, from `lint` to `mutants`, for both blocks. On a clean clone with an
+empty HOME it took 1,843 s (about 31 minutes) on a machine with 8 cores that
+another simulation shared: 443 s for `make test`, 130 s for `make formal`,
+439 s for `make coverage`, 140 s for `make test-top-sim-ci` and 632 s for the
+60 rows of `make mutants`.
 The top-level list of `dv/tests/top_tests.txt` runs under Verilator in
 `make test` and again, instrumented, in `make coverage`. Under the team
 simulator, continuous integration runs the subset `dv/tests/top_tests_sim.txt`,
 which holds runs of every test group, and `make test-top-sim` runs the whole
-list outside it (73 of 73 runs pass, in about 19 minutes on two jobs). The
+list outside it (108 of 108 runs pass, in about 39 minutes on four jobs). The
 targets of the second group need the PDK and run outside continuous
 integration. The commands of the team's synthesis, layout, simulation and
 equivalence tools are in `tools/`, whose README gives their versions and which
@@ -112,11 +113,11 @@ counters after every abort and error (`doc/test_plan.rst`, section 2.1).
 ## Measured results
 
 The figures below were measured by the make target named with each. Top-level
-figures are the worst over the 73 runs of `dv/tests/top_tests.txt`.
+figures are the worst over the 108 runs of `dv/tests/top_tests.txt`.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Last data beat to first command entry of the next level, every order and page length | at most 16 cycles | 2 cycles (5,702 level changes in the streams) | `make test-top` |
+| Last data beat to first command entry of the next level, every order and page length | at most 16 cycles | 2 cycles (18,815 level changes in the streams) | `make test-top` |
 | Input stall cycles at 8 bytes per clock, every cell in one bin included | 0 | 0 | `make test-top` |
 | Abort to engine idle, at every abort point and at random points | at most 32 cycles | 12 cycles | `make test-top` |
 | LLR error against the NumPy log2 ratio, counts up to 2^32 | at most 1/16 | 0.0020 | `make test-llr` |
@@ -129,8 +130,8 @@ figures are the worst over the 73 runs of `dv/tests/top_tests.txt`.
 | Unrouted nets and router DRC violations, every unit | 0 | 0 and 0 | `make pnr` |
 | Cells of the full-size block, SRAM macros, macro area | | 138,913, 50, 7.05 mm² | `make synth` |
 | Setup slack of the full-size block by the layout estimate, slow corner | | +1.02 ns | `make synth` |
-| Line and branch coverage of the RTL | 90% | 99.2% and 99.7% | `make coverage` |
-| Cover points of the test plan hit | all | 109 of 109 | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.3% and 99.7% | `make coverage` |
+| Cover points of the test plan hit | all | 111 of 111 | `make coverage` |
 | Mutant rows killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30 (23 killed, 5 equivalent, 2 waived) | `make mutants` |
 
 ## Layout
@@ -289,9 +290,9 @@ Top-level figures are the worst over the runs of `dv/tests/rrs_top_tests.txt`.
 | Failing verdict to the retry's first entry, channel and die free | at most 16 cycles | 11 cycles (126 retries measured) | `make test-rrs-top` |
 | Abort to idle | at most 32 cycles | 9 cycles (108 aborts measured) | `make test-rrs-top` |
 | LLR stream against the reference model | bit-exact | bit-exact on every delivery of 95 passing runs | `make test-rrs-top` |
-| Cells of the full-size block, SRAM macros, macro area | | 118,377, 16, 2.40 mm² | `make synth-rrs` |
-| Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.11 ns | `make synth-rrs` |
-| Setup slack at 64 MHz with ideal clocks and fan-out wires, slow corner | 0 or more | -0.93 ns (known issue) | `make synth-rrs` |
+| Cells of the full-size block, SRAM macros, macro area | | 118,451, 16, 2.40 mm² | `make synth-rrs` |
+| Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.34 ns | `make synth-rrs` |
+| Setup slack at 64 MHz with ideal clocks and fan-out wires, slow corner | 0 or more | +0.20 ns (known issue) | `make synth-rrs` |
 | Protocol model, 2 dies, 3 contexts, 1 buffer, 1 slot | no error, drains | 3,310,492 states, no error | `make model` |
 | Pick pipeline model | no error, drains | 114,431 states, no error | `make model` |
 | Mutant rows M34 to M63 killed or proved equivalent | every row, at most 2 waived | 30 of 30 (26 killed, 4 proved equivalent, none waived) | `make mutants` |
@@ -315,11 +316,9 @@ Each line gives an open issue and its reason.
 - The block does not check the template programming rules of the
   specification (a WAIT that covers tFEAT, WATCHDOG above the longest WAIT,
   min not above max).
-- The register tables sit in flops, about 11,000 of the block's 19,846
+- The register tables sit in flops, about 11,000 of the block's 19,844
   flip-flops.
-- With ideal clocks and fan-out wires, the scheduler's path from a registered
-  data-out candidate through the pick, the credit and tag take to the context
-  table misses 64 MHz by 0.93 ns (8 endpoints), after the LLR scaler, the
-  credit return and the verdict port were pipelined. The layout estimate of
-  the same netlist meets 64 MHz with 0.11 ns to spare. The RRS has not been
-  laid out.
+- With ideal clocks and fan-out wires, the scheduler's path from a die's busy
+  state through the pick to the context table meets 64 MHz by 0.20 ns only,
+  and missed by 0.93 ns in an earlier build. The layout estimate of the same
+  netlist meets 64 MHz with 0.34 ns to spare. The RRS has not been laid out.
