@@ -179,6 +179,8 @@ Each line gives an open issue and its reason.
 - The random streams bound a bin read in a filling set from above only,
   because the specification gives no time by which a completed read's update
   is visible.
+- When an entry transfers between a stop and its flush, the random streams do
+  not judge the pending restore until the next level change.
 - A burst that the PHY ends short without a last flag holds the next DOUT, so
   the job ends with PHY_TIMEOUT, or waits for an abort while WATCHDOG is 0.
 - The gate-level runs use zero delay, and the SRAM models give read data at
