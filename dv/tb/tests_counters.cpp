@@ -180,14 +180,9 @@ void run_to(TestEnv& env, uint64_t cycle, const char* what) {
   env.bench.run(cycle - env.bench.cycle);
 }
 
-uint64_t flush_from(TestEnv& env, uint64_t cycle) {
-  for (uint64_t flush : env.bench.phy.flush_cycles)
-    if (flush >= cycle) return flush;
-  return 0;
-}
-
 void wait_flush(TestEnv& env, const Case& job, uint64_t from) {
-  if (!env.bench.run_until([&]() { return flush_from(env, from) != 0; }, kJobLimit))
+  if (!env.bench.run_until([&]() { return env.bench.phy.first_flush_from(from) != 0; },
+                           kJobLimit))
     throw TestAbort(format("%s: no flush", job.name));
 }
 
@@ -312,7 +307,7 @@ void abort_sweep(TestEnv& env, const char* label, size_t read, bool classify, bo
     const PhyBurst& burst = env.bench.phy.bursts.at(job.first_burst + read);
     if (!burst.complete || burst.last_cycle != last)
       throw TestAbort(name + ": the read's last beat did not come when planned");
-    const uint64_t flush = flush_from(env, setup);
+    const uint64_t flush = env.bench.phy.first_flush_from(setup);
     env.sb.check_equal(name + ": flush cycle after the SETUP cycle", flush - setup,
                        kFlushAfterAbortSetup);
     const Judged seen = judge(env, job, flush, log);
@@ -390,7 +385,7 @@ TestRegistration counters_abort_random("counters_abort_random", [](TestEnv& env)
     finish_case(env, job);
 
     // A job that posted its completion before the abort keeps every read
-    const uint64_t flush = flush_from(env, setup);
+    const uint64_t flush = env.bench.phy.first_flush_from(setup);
     if (RYG_COMP_STATUS(job.comp_lo) == RYG_STATUS_OK) {
       env.expect(flush == 0, name + ": flush after the job had ended");
       judge(env, job, kNoFlush, log);
@@ -423,7 +418,7 @@ void length_case(TestEnv& env, const char* name, size_t read, LengthFault fault,
 
   const PhyBurst& burst = env.bench.phy.bursts.at(job.first_burst + read + 1);
   env.expect(burst.fault_cycle != 0, format("%s: the faulty beat never came", name));
-  const uint64_t flush = flush_from(env, burst.fault_cycle);
+  const uint64_t flush = env.bench.phy.first_flush_from(burst.fault_cycle);
   const Judged seen = judge(env, job, flush, log);
   env.sb.check_equal(format("%s: CNT_READS growth", name), seen.reads,
                      reads_by(env, job, burst.fault_cycle - 1));
@@ -451,7 +446,7 @@ void timeout_case(TestEnv& env, size_t read, uint32_t watchdog, bool classify) {
   env.bench.phy.cmd_ready_probability = 1.0;
   env.sb.write(RYG_WATCHDOG, 0);
   complete_case(env, job, RYG_STATUS_PHY_TIMEOUT);
-  const uint64_t flush = flush_from(env, last);
+  const uint64_t flush = env.bench.phy.first_flush_from(last);
   std::printf("%s: flush %llu cycles after the last beat\n", name.c_str(),
               static_cast<unsigned long long>(flush - last));
   judge(env, job, flush, log);
@@ -486,7 +481,7 @@ TestRegistration counters_errors("counters_errors", [](TestEnv& env) {
   begin_case(env, job, "reference map error of page 2", desc);
   complete_case(env, job, RYG_STATUS_AXI_READ_ERROR);
   env.bench.mem.clear_error_ranges();
-  judge(env, job, flush_from(env, job.push_cycle), log);
+  judge(env, job, env.bench.phy.first_flush_from(job.push_cycle), log);
   env.bench.monitors.clear();
 });
 
@@ -520,7 +515,7 @@ TestRegistration counters_stray("counters_stray", [](TestEnv& env) {
     env.expect(!env.bench.apb.write(RYG_CMD, RYG_CMD_ABORT), "abort in a burst: abort refused");
     complete_case(env, job, RYG_STATUS_ABORTED);
     env.bench.phy.flush_trailing_beats = 0;
-    const uint64_t flush = flush_from(env, setup);
+    const uint64_t flush = env.bench.phy.first_flush_from(setup);
     const Judged seen = judge(env, job, flush, log);
     env.sb.check_equal("abort in a burst: reads", seen.reads, 1);
     env.sb.check_equal("abort in a burst: beats from the cycle before the flush",
@@ -545,7 +540,8 @@ TestRegistration counters_stray("counters_stray", [](TestEnv& env) {
     env.expect(!env.bench.apb.write(RYG_CMD, RYG_CMD_ABORT), "abort between reads: refused");
     complete_case(env, job, RYG_STATUS_ABORTED);
     env.bench.monitors.pop_back();
-    env.sb.check_equal("abort between reads: flush cycle", flush_from(env, setup), flush);
+    env.sb.check_equal("abort between reads: flush cycle",
+                       env.bench.phy.first_flush_from(setup), flush);
     const Judged seen = judge(env, job, flush, log);
     env.sb.check_equal("abort between reads: reads", seen.reads, 2);
     env.sb.check_equal("abort between reads: stray beats",
@@ -601,7 +597,7 @@ TestRegistration counters_stray("counters_stray", [](TestEnv& env) {
     if (env.bench.phy.bursts.size() <= next || entries[env.bench.phy.bursts[next].entry].cycle !=
                                                    transfer)
       throw TestAbort(name + ": the DOUT did not transfer when planned");
-    env.sb.check_equal(name + ": flush cycle", flush_from(env, setup), flush);
+    env.sb.check_equal(name + ": flush cycle", env.bench.phy.first_flush_from(setup), flush);
     judge(env, job, flush, log);
     env.sb.check_equal(name + ": beats from the cycle before the flush",
                        beats_between(log, flush - 1, flush + 8), ahead + kTrailing);

@@ -1456,12 +1456,7 @@ uint32_t Stream::pages_complete(const PendingJob& job,
 // near it. A page-ending read in doubt is settled by the completion's
 // pages_done, which is the one place an aborted job shows it.
 uint64_t Stream::abort_cut(const PendingJob& job, uint64_t written) {
-  uint64_t flush = 0;
-  for (uint64_t cycle : bench_.phy.flush_cycles)
-    if (cycle + 1 >= written) {
-      flush = cycle;
-      break;
-    }
+  const uint64_t flush = bench_.phy.first_flush_from(written - 1);
   if (flush < kFlushCompleteBefore) return 0;
   long start = -1;
   size_t end = 0;
@@ -1589,12 +1584,8 @@ Outcome Stream::analyze(const PendingJob& job) {
 // record's reads_done tells which, since only one read fits in that window.
 uint64_t Stream::read_cut(const PendingJob& job, const Outcome& outcome) {
   if (outcome.status == RYG_STATUS_PHY_LENGTH || outcome.status == 0) return outcome.event;
-  uint64_t flush = 0;
-  for (uint64_t cycle : bench_.phy.flush_cycles)
-    if (cycle + kFlushLookBack >= outcome.event) {
-      flush = cycle;
-      break;
-    }
+  const uint64_t flush = bench_.phy.first_flush_from(
+      outcome.event > kFlushLookBack ? outcome.event - kFlushLookBack : 0);
   if (flush < kFlushCompleteBefore) return outcome.event;
 
   uint32_t sure = 0;
