@@ -123,9 +123,10 @@ it. A DOUT ends when its last beat has been delivered, and WAIT_RB ends when
 the target shows ready. The PHY therefore holds at most one entry, the one it
 is executing.
 
-``phy_flush`` is high while the block is in reset, and for one cycle after
-every abort, PHY error, reference read error and restore timeout (section 11).
-The flush cycle follows the event by at most 8 cycles, and entries may still
+``phy_flush`` is high while the block is in reset, in the first cycle after
+the block leaves reset, and for one cycle after every stop (an abort, PHY
+error, reference read error or restore timeout, section 11). The flush cycle
+follows the stop by at most 8 cycles, and entries may still
 transfer in between. On a flush the PHY ends the entry it is executing (a
 WAIT, WAIT_RB or DOUT), and sends no beat of a flushed burst once it has
 accepted a new entry. A die that is busy stays busy, and the next WAIT_RB
@@ -221,13 +222,15 @@ and the interconnect behind it must be reset with the block.
 3. Reset
 ========
 
-While ``rst_n`` is low, and for two clock cycles after it rises, the block is
-in reset. During reset:
+The block is in reset while ``rst_n`` is low, and it leaves reset at the
+second rising edge of ``clk`` after ``rst_n`` rises. During reset:
 
 * ``apb_pready``, ``phy_cmd_valid``, ``phy_data_ready``, ``axi_awvalid``,
   ``axi_wvalid``, ``axi_bready``, ``axi_arvalid``, ``axi_rready`` and ``irq``
   are low, so no port accepts or offers a transfer;
 * ``phy_flush`` is high, so the PHY discards any half-presented entry.
+
+``phy_flush`` stays high in the first cycle after the block leaves reset.
 
 Reset returns every register, queue, counter, command table, histogram set
 state and pending restore to its reset value. RAM contents (histogram bins,
@@ -270,10 +273,11 @@ Address   Name          Access Description
 0x003C    CNT_DOUT_HOLD RO     Cycles a DOUT waited for read credit
 0x0040    CNT_STALL     RO     Cycles with phy_data_valid high and phy_data_ready
                                low outside reset
-0x0050    LLR_VALLEY    RO     [7:0] valley code, [8] valid, of the latest LLR
-                               pass
+0x0050    LLR_VALLEY    RO     [7:0] valley, [8] valid, of the latest LLR pass
+                               (section 14.1)
 0x0054    LLR_SOFT0     RO     Soft levels 0 to 3, one byte each, level 0 in [7:0]
-0x0058    LLR_SOFT1     RO     Soft levels 4 to 6, level 4 in [7:0]
+                               (section 14.1)
+0x0058    LLR_SOFT1     RO     Soft levels 4 to 6, level 4 in [7:0] (section 14.1)
 0x005C    LLR_FLAGS     RO     [7:0] zero flags of the A sums, [15:8] of the B sums
 0x0060    LLR_0..7      RO     LLR of region k at 0x0060 + 4k, signed 16 bits in
                                [15:0], [31:16] zero
@@ -302,8 +306,8 @@ zero.
 Ordinary registers complete with no wait state. Command table reads take two
 wait states, and histogram and above-range reads one more than the histogram
 RAM needs to serve them, at most 300 cycles. An access is decoded in its SETUP
-cycle and takes effect at the clock edge that ends it, which is the edge where
-the same-cycle rules of section 15 apply.
+cycle, and a write takes effect at the clock edge that ends the SETUP cycle,
+which is the edge where the same-cycle rules of section 15 apply.
 
 The register header ``sw/ryg_rls_regs.h`` gives every address and field.
 
@@ -557,14 +561,16 @@ Word   Bits    Field           Meaning
 ====== ======= =============== =============================================
 LO     15:0    job_id          From the descriptor
 LO     19:16   status          Status code (table below)
-LO     20      set_index       Histogram set of the job
+LO     20      set_index       Histogram set of the job, zero when set_used
+                               is clear
 LO     21      set_used        The job acquired a set
 LO     22      held            The set was left HELD
 LO     23      saturated       A bin or above-range count of the set
                                saturated during the job
-LO     31:24   valley          Valley code, valid with valley_valid
+LO     31:24   valley          Valley (section 14.1), valid with
+                               valley_valid
 HI     7:0     bisect_level    Result of the last page of a bisecting job
-HI     8       bisect_found    Some visited level reached the target
+HI     8       bisect_found    The last page's result reached the target
 HI     9       valley_valid    The LLR unit ran to completion
 HI     15:10   reserved        Zero
 HI     31:16   pages_done      Pages whose last read completed
@@ -657,10 +663,11 @@ target. For a job it runs, in order:
    level-change template with offset 0, followed by the job-end template of
    the mode.
 
-A DIN_OFFSET entry carries the encoded offset of its request. In a level
-change it is the read's offset, in a restore offset 0 in the restored level's
-encoding, and in a start or end template offset 0 in the job level's
-encoding.
+A DIN_OFFSET entry carries the encoded offset of the read in a level change
+and an encoded offset 0 in every other template. Both templates of a restore,
+its level change and its job-end template, use the restored level's encoding,
+also when a job runs them as the pending restore. The start template of a job
+uses that job's level encoding.
 
 The sequencer may present the first entries of the next read while a DOUT
 burst is still running, so the gap between the last beat of one read and the
@@ -925,11 +932,12 @@ A write of CMD.ABORT stops the running job and drops every queued job. Within
 and flushed the PHY, the delta engine has dropped the partial read, and the
 set clear, the LLR unit and the class-map fetch have stopped issuing work. The
 writer starts no new burst, and bursts already started complete.
-STATUS.AXI_BUSY clears when the last outstanding write response and read beat
-have arrived.
 
-Then the running job completes as ABORTED and every dropped job as FLUSHED,
-in queue order. A job whose completion is posted in the cycle of the abort
+The running job completes as ABORTED once every write response of the job has
+arrived, and every dropped job completes as FLUSHED, in queue order. Read beats
+of the class-map fetch may still arrive after the ABORTED completion, and
+STATUS.AXI_BUSY stays set until they and the last write response have arrived.
+A job whose completion is posted in the cycle of the abort
 write keeps its own status. Every job taken from the queue and not yet
 completed is the running job. An abort with no job active and an empty queue
 does nothing. Every other abort flushes the PHY once (section 2.3), also when
@@ -1019,12 +1027,13 @@ Beat   Bits     Field
 0      22       held
 0      23       saturated
 0      24       valley_valid
-0      25       bisect_found
+0      25       bisect_found, the last page's result reached the target
 0      47:32    pages_done
 1      31:0     reads done
 1      39:32    bisect_level
-2      7:0      valley
-2      63:8     soft levels 0 to 6, level k in bits 8k+15:8k+8
+2      7:0      valley (section 14.1)
+2      63:8     soft levels 0 to 6 (section 14.1), level k in bits
+                8k+15:8k+8
 3      63:0     LLR 0 to 3, LLR k in bits 16k+15:16k
 4      63:0     LLR 4 to 7
 5      7:0      zero flags of the A sums, bit k for region k
@@ -1105,6 +1114,10 @@ outside 0 to ``n - 1`` contributing zero. The valley is ``v_j`` for the ``j``
 with the smallest ``M_j`` among ``max(min(pA, pB), 1)`` to ``max(max(pA, pB),
 1)``, with ties going to the lowest ``j``. With ``n = 1`` the valley is
 ``v_0``.
+
+The valley and the soft levels of section 14.2 are offsets, and every register,
+completion field and job record field that holds one gives it as an 8-bit
+two's complement value.
 
 14.2 Soft levels and regions
 ----------------------------
