@@ -3,9 +3,9 @@
 .. Ports, registers and behaviour of the read-retry sequencer
 .. =============================================================================
 
-==================================================
+=======================================================
 Rayong-RRS read-retry sequencer interface specification
-==================================================
+=======================================================
 
 1. Design
 =========
@@ -90,9 +90,11 @@ phy_cmd_entry  out    21    Entry, ``{kind[2:0], target[1:0], arg[15:0]}``
 phy_flush      out    1     Flush request
 ============== ====== ===== ================================================
 
-``phy_flush`` is high while the block is in reset and for one cycle after
-every abort and PHY error (section 9). The flush cycle follows its event by at
-most 8 cycles.
+``phy_flush`` is high while the block is in reset, in the first cycle after
+the block leaves reset, and for one cycle after every PHY error and every abort
+that finds STATUS.BUSY set (section 9). Each of these events has a flush cycle
+of its own, and events in the same cycle share one. The flush cycle follows its
+event by at most 8 cycles.
 
 2.4 PHY read data
 -----------------
@@ -121,8 +123,9 @@ CNT_STRAY_BEATS.
 
 Requests arrive on a valid/ready stream. A request transfers on a rising edge
 where ``req_valid`` and ``req_ready`` are both high. ``req_ready`` is high
-when a context is free, the block is out of reset, and no abort or restore is
-in progress.
+when a context is free and the block is out of reset, except while
+STATUS.ABORTING or STATUS.RESTORING is set. Each is set from the second cycle
+after the CMD.ABORT or CMD.RESTORE write takes effect (sections 9.3 and 9.4).
 
 ========== ====== ===== ====================================================
 Port       Dir    Width Description
@@ -172,10 +175,10 @@ Bits    Field        Meaning
 ======= ============ ======================================================
 7:0     tag          Tag of the request
 11:8    status       Status (table below)
-17:12   attempts     Hard attempts started
+17:12   attempts     Hard attempts started (section 4.5)
 22:18   step         Retry step of the last hard attempt started, or the
                      history step when none started
-23      soft_started The soft attempt was started
+23      soft_started The soft attempt was started (section 4.5)
 39:24   info         ``vrd_info`` of the last matched verdict, else zero
 ======= ============ ======================================================
 
@@ -259,10 +262,12 @@ stray verdicts are counted in CNT_STRAY_VERDICTS and set IRQ_STATUS.STRAY.
 3. Reset
 ========
 
-While ``rst_n`` is low, and for two clock cycles after it rises, the block is
-in reset. During reset ``apb_pready``, ``phy_cmd_valid``,
-``phy_data_ready``, ``req_ready``, ``cmp_valid``, ``llr_valid``,
-``llr_link_up``, ``vrd_ready`` and ``irq`` are low, and ``phy_flush`` is high.
+The block is in reset while ``rst_n`` is low, and it leaves reset at the
+second rising edge of ``clk`` after ``rst_n`` rises. During reset
+``apb_pready``, ``phy_cmd_valid``, ``phy_data_ready``, ``req_ready``,
+``cmp_valid``, ``llr_valid``, ``llr_link_up``, ``vrd_ready`` and ``irq`` are
+low, and ``phy_flush`` is high. ``phy_flush`` stays high in the first cycle
+after the block leaves reset.
 
 Reset returns every register, table, counter, context, credit, tag and level
 cache to its reset value. Every table resets to zero. Every die's state is
@@ -335,9 +340,9 @@ An access gets PSLVERR, and has no effect, when its address is unmapped or
 not word aligned, when a write has any PSTRB bit clear, when it writes a
 read-only register, when it writes a locked register while the block is busy,
 and when a CMD write does not set exactly one of bits 2:0 or sets a bit above
-them, or sets RESTORE while the block is busy. The block is busy while a
-request is running (accepted and not yet posted for completion), an abort is
-in progress or a restore runs. Locked registers are CFG, PAGE_TYPE, LEVEL,
+them, or sets RESTORE while the block is busy. The block is busy while
+STATUS.BUSY is set, that is while a request is running, an abort is in
+progress or a restore runs (section 4.3). Locked registers are CFG, PAGE_TYPE, LEVEL,
 MODE and TEMPLATE, and they stay locked in the cycle after an accepted ABORT
 or RESTORE. Unmapped and refused reads return zero. Every other register and
 table may be written at any time.
@@ -364,8 +369,9 @@ Bit   Name             Action
 2     CLEAR_COUNTERS   Set every counter to zero
 ===== ================ =====================================================
 
-ABORT while the block is not busy has no effect beyond setting
-IRQ_STATUS.ABORT_DONE.
+An ABORT that finds STATUS.BUSY clear sets IRQ_STATUS.ABORT_DONE and
+otherwise ends only the requests that STATUS.BUSY does not show yet (section
+9.3).
 
 4.3 STATUS
 ----------
@@ -377,9 +383,10 @@ Bits    Name             Meaning
 ======= ================ ====================================================
 7:0     RUNNING          Contexts whose request is running
 11:8    OWNED            Dies owned by a read
-15:12   UNKNOWN          Dies whose state is unknown
+15:12   UNKNOWN          Dies whose state is unknown, one bit per die, dies
+                         above CFG.DIE_LAST included
 19:16   CREDITS          Credits in the block's count
-21:20   BUFFERS          Soft buffers taken
+21:20   BUFFERS          Soft buffers taken, one bit per soft buffer
 24      ABORTING         An abort is in progress
 25      RESTORING        A restore runs
 26      RESTORE_FAILED   A die of the last restore reached POLL_LIMIT
@@ -411,9 +418,15 @@ Bit   Name             Set when
 
 The nine counters are 32 bits wide, wrap at 2^32, reset to zero and clear on
 CMD.CLEAR_COUNTERS. A counter event in the cycle of the clear is lost.
-CNT_COMPLETED counts completion handshakes, CNT_DELIVERIES counts deliveries
-at their first beat, and CNT_RETRIES counts hard attempts other than a
-request's first as they are picked.
+CNT_COMPLETED counts completion handshakes and CNT_DELIVERIES counts
+deliveries at their first beat. CNT_ARRAY_READS and CNT_POLLS count an array
+read or a poll when its last entry is accepted.
+
+An attempt starts when its first read is picked, and it is counted then, once,
+also when a flush or an error cuts that read before its first entry is
+accepted. A hard attempt counts in the completion's attempts, and in
+CNT_RETRIES unless it is the request's first. The soft attempt sets
+soft_started and counts in CNT_SOFT.
 
 4.6 Configuration
 -----------------
@@ -602,23 +615,23 @@ Each die has a level cache that records, for every level-table entry, the
 offset last written and whether it is valid. A read issues the level-change
 template of every masked level whose offset differs from the cache or whose
 entry is not valid, each template once. When a template is issued, every
-level of the mode that points at it takes its offset in the cache. An abort,
-a reset, a PHY error on the die, a DIE_TIMEOUT of the die, and a flush that
-finds an operation of the die in progress make every entry of the die's cache
-invalid.
+level of the mode that points at it takes its offset in the cache. An abort
+that finds STATUS.BUSY set (section 9.3), a reset, a PHY error on the die, a
+DIE_TIMEOUT of the die, and a flush that finds an operation of the die in
+progress make every entry of the die's cache invalid. A table write leaves the
+level caches as they are.
 
 6.3 Die state and ownership
 ---------------------------
 
-A die's state is unknown after reset, an abort, a PHY error on it, a
-DIE_TIMEOUT, and a flush that finds an operation of the die in progress. A die
-of unknown state gets status polls only, the first at once and later ones
-POLL_INTERVAL cycles after each status beat, until a poll shows ready. A
-ready poll makes the state known, and its fail bits are ignored unless the
-die has an owner. When POLL_LIMIT polls
-in a row show busy, every request waiting to read the die completes with
-DIE_TIMEOUT and the die stays unknown. An unknown die with no request waiting
-for it is not polled.
+A die's state is unknown after reset, an abort that finds STATUS.BUSY set, a
+PHY error on it, a DIE_TIMEOUT, and a flush that finds an operation of the die
+in progress. A die of unknown state gets status polls only, the first at once
+and later ones POLL_INTERVAL cycles after each status beat, until a poll shows
+ready. A ready poll makes the state known, and its fail bits are ignored
+unless the die has an owner. When POLL_LIMIT polls in a row show busy, every
+request waiting to read the die completes with DIE_TIMEOUT and the die stays
+unknown. An unknown die with no request waiting for it is not polled.
 
 A die has one owner, the request whose read it runs, from the first entry of
 the read to the last beat of its data-out. No other request changes a level,
@@ -788,15 +801,27 @@ as for any delivery, and its tag stays reserved until that verdict.
 CMD.ABORT flushes the PHY, ends any open delivery as in section 9.2, makes
 every die unknown, frees the soft buffers, and completes every running
 request with ABORTED. Credits held by requests whose delivery sent no beat
-before the flush cycle go back to the count and their tags are freed. ``req_ready`` is low until the abort
-reaches idle, within 32 cycles, and then IRQ_STATUS.ABORT_DONE is set.
+before the flush cycle go back to the count and their tags are freed.
+``req_ready`` is low from the second cycle after the write takes effect until
+the abort reaches idle, within 32 cycles, and then IRQ_STATUS.ABORT_DONE is
+set.
+
+STATUS.BUSY shows a request from the third cycle after the edge at which it
+transfers. A request that transferred at the edge where the write takes effect
+or at the edge before it, which STATUS.BUSY does not show yet, also completes
+with ABORTED unless it failed its check. An abort that finds STATUS.BUSY clear
+in the first cycle after the write takes effect ends only those requests and
+otherwise acts as on an idle block. It does not flush, the dies keep their
+state, ``req_ready`` stays high and IRQ_STATUS.ABORT_DONE is set. Requests
+that have already ended keep their status.
 
 9.4 Restore
 -----------
 
 CMD.RESTORE is accepted while STATUS.BUSY is clear. It holds ``req_ready``
-low at once, waits until the requests accepted before it have completed, and
-then takes the dies from 0 to DIE_LAST in turn. A die of unknown state is polled until ready, and then
+low from the second cycle after the write takes effect, waits until every
+request accepted before then has completed, and then takes the dies from 0 to
+DIE_LAST in turn. A die of unknown state is polled until ready, and then
 every level of the modes in CFG.RESTORE_MODES whose cache entry is not valid
 or not zero is written with offset 0 through its level-change template. A die
 that reaches POLL_LIMIT is skipped and sets STATUS.RESTORE_FAILED. A PHY error
@@ -806,25 +831,31 @@ IRQ_STATUS.RESTORE_DONE is set. An abort stops a restore.
 10. Meeting requests
 ====================
 
-The table gives the outcome wherever two requests meet on one resource in one
-cycle.
+The table gives the outcome wherever two requests meet on one resource.
 
 ========================================= ===================================
 Requests                                  Outcome
 ========================================= ===================================
-Verdict and CMD.ABORT, or a verdict       The request completes ABORTED, the
-before the abort's flush                  verdict frees its tag, and the info
-                                          field holds that verdict's info or
-                                          the one before (order free)
+Verdict and CMD.ABORT, or a verdict       The request completes ABORTED and
+before the abort's flush                  writes no HISTORY, the verdict frees
+                                          its tag, and the info field holds
+                                          that verdict's info or the one
+                                          before (order free)
 Poll beat between CMD.ABORT and its       A ready status makes the die known
 flush
 Entry accepted between CMD.ABORT and its  It belongs to no request, and the
-flush                                     die is unknown after the flush
+flush                                     die is unknown after the flush. The
+                                          DOUT of a delivery picked before
+                                          the abort is the exception. Its
+                                          beats that arrive before the flush
+                                          cycle are sent under the request's
+                                          tag, and the delivery ends with its
+                                          closing beat
 Hardware HISTORY update and an APB write  The hardware update is kept
 to the same entry
 TRACKED, RETRY or HISTORY write and the   The read uses the old value
 read that takes it
-LLR table write within three cycles     The delivery uses the old or the
+LLR table write within three cycles       The delivery uses the old or the
 before a delivery's DOUT acceptance       new values (order free)
 Credit return and a data-out pick         The pick sees the old count, the
                                           returned credit counts next cycle
@@ -839,15 +870,19 @@ accepted in the same cycle                request may run with the old or
                                           software must not write a locked
                                           register while it presents
                                           requests
-CMD.RESTORE and a request accepted in    The request is accepted and
-the same cycle or in the three cycles     completes, then the restore runs.
-before, before STATUS.BUSY shows it       A RESTORE written once BUSY shows
+CMD.RESTORE and a request accepted in     The request is accepted and
+the three cycles before, in the same      completes, then the restore runs.
+cycle or in the cycle after               A RESTORE written once BUSY shows
                                           the request gets PSLVERR
 IRQ_STATUS write-one and its event        The bit stays set
 CMD.CLEAR_COUNTERS and a count event      The event is lost
-First beat of a delivery arriving       The delivery has sent a beat, ends
+First beat of a delivery arriving         The delivery has sent a beat, ends
 before the flush of an abort              with its closing beat, and its tag
                                           waits for its verdict
 CMD.ABORT and a request transfer in the   The request is accepted and
-same cycle                                completes with ABORTED
+same cycle or the cycle after             completes with ABORTED, or with
+                                          INVALID when it fails its check.
+                                          After an abort that finds
+                                          STATUS.BUSY clear, a request of the
+                                          cycle after runs (section 9.3)
 ========================================= ===================================
