@@ -64,9 +64,10 @@ held sets are read back and released at random times.
 The abort and reset streams abort or reset at random points. Each time they
 check the 32-cycle abort bound, the flush, the completion order, the pending
 restore, the reset values and an access in the first cycle after the event.
-Every level change must take at most 16 cycles from the last beat to the first
-entry of the next level, not counting cycles in which an idle PHY refused the
-presented entry, and ``phy_data_ready`` must never be low outside reset.
+In every top-level run, every level change of every sweep order, bisecting
+included, must take at most 16 cycles from the last beat to the first entry of
+the next level, not counting cycles in which an idle PHY refused the presented
+entry, and ``phy_data_ready`` must never be low outside reset.
 
 The test ``random_stream_errors`` runs 60 to 100 jobs with aborts and draws
 an error into about six valid jobs in ten, and ``random_stream_reset`` draws

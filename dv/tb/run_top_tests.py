@@ -138,6 +138,9 @@ def main():
     print(f"largest stall count {largest('stall_cycles')} (target 0)")
     if "last_beat_to_next_level" in reported:
         print(f"largest last-beat-to-next-level gap {largest('last_beat_to_next_level')} cycles "
+              f"over {total('level_changes')} level changes in every order (target 16)")
+    if "bisect_last_beat_to_next_level" in reported:
+        print(f"largest gap of a bisecting job {largest('bisect_last_beat_to_next_level')} cycles "
               f"(target 16)")
     if "channel_gap" in reported:
         print(f"largest channel gap {largest('channel_gap')} cycles over "
@@ -151,15 +154,11 @@ def main():
     # Worst figures over every run, abort-to-idle from every abort figure
     aborts = [value for _, _, f in outcomes for name, value in f.items()
               if name.startswith("abort_")]
-    bisect = max((f.get("bisect_last_beat_to_next_level", 0) for _, _, f in outcomes),
-                 default=0)
     if aborts:
         print(f"worst abort to idle {max(aborts)} cycles over {len(aborts)} abort figures "
               f"(target 32)")
     else:
         print("worst abort to idle: no run reported it")
-    if "bisect_last_beat_to_next_level" in reported:
-        print(f"worst bisecting last-beat-to-next-level gap {bisect} cycles (no target)")
     return 1 if failed else 0
 
 

@@ -667,12 +667,12 @@ void Scoreboard::measure_gaps(const Ticket& ticket, const JobReport& report) {
       const auto last = std::lower_bound(refused.begin(), refused.end(), entries[next].cycle);
       gap -= static_cast<uint64_t>(std::max<std::ptrdiff_t>(last - first, 0));
     }
+    largest_gap = std::max(largest_gap, gap);
+    largest_raw_gap = std::max(largest_raw_gap, raw);
+    ++gap_samples;
     if (ticket.desc.order == ryg::ORDER_BISECTING) {
       largest_bisect_gap = std::max(largest_bisect_gap, gap);
-    } else {
-      largest_gap = std::max(largest_gap, gap);
-      largest_raw_gap = std::max(largest_raw_gap, raw);
-      ++gap_samples;
+      ++bisect_gap_samples;
     }
   }
 }
@@ -686,9 +686,11 @@ void Scoreboard::print_figures() const {
   if (gap_excludes_phy_refusals)
     std::printf("figure last_beat_to_next_level_raw %llu cycles with PHY refusals\n",
                 static_cast<unsigned long long>(largest_raw_gap));
-  if (largest_bisect_gap)
-    std::printf("figure bisect_last_beat_to_next_level %llu cycles\n",
-                static_cast<unsigned long long>(largest_bisect_gap));
+  std::printf("figure level_changes %llu\n", static_cast<unsigned long long>(gap_samples));
+  if (bisect_gap_samples)
+    std::printf("figure bisect_last_beat_to_next_level %llu cycles over %llu level changes\n",
+                static_cast<unsigned long long>(largest_bisect_gap),
+                static_cast<unsigned long long>(bisect_gap_samples));
   std::printf("figure offsets_checked %llu\n", static_cast<unsigned long long>(offsets_checked));
 }
 

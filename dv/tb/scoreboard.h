@@ -91,7 +91,7 @@ class Scoreboard {
   // Index of the PHY entry where the next job's entries are looked for
   size_t entry_cursor() const { return entry_cursor_; }
 
-  // Figures
+  // Figures, every sweep order included in largest_gap
   uint64_t largest_gap = 0;
   // With this set, largest_gap leaves out the cycles in which the PHY refused
   // the presented entry, and largest_raw_gap keeps the gap as seen
@@ -99,6 +99,7 @@ class Scoreboard {
   uint64_t largest_raw_gap = 0;
   uint64_t gap_samples = 0;
   uint64_t largest_bisect_gap = 0;
+  uint64_t bisect_gap_samples = 0;
   uint64_t offsets_checked = 0;
   void print_figures() const;
 
