@@ -389,8 +389,9 @@ page counts once in CNT_PAGES and in the pages_done of its job when its last
 read completes. Between clears, CNT_READS therefore grows by the reads_done of
 every job (job record beat 1) and CNT_PAGES by the pages_done of every
 completion entry, aborted and failed jobs included. Nothing else moves these
-two counters. An aborted job writes no job record, so its reads_done is not
-visible.
+two counters. An aborted job writes its job record only when the record's
+burst had started before the abort (section 13.2), so its reads_done is not
+always visible.
 
 A stop (section 11) drops every read that has not completed. The flush cycle,
 in which ``phy_flush`` is high after the stop, decides the outcome by the
