@@ -25,24 +25,29 @@ module ryg_rrs_sched_chk
     input rrs_op_done_t                cmd_sched_op_done,
     input logic                        vrd_valid,
     input logic                        vrd_ready,
+    input logic                        llr_valid,
+    input logic                        llr_last,
+    input logic         [ TagBits-1:0] llr_tag,
 
     // Internal state
-    input ctx_view_t [CtxCount-1:0] views,
-    input logic                     op_valid_q,
-    input logic                     op_busy_q,
+    input ctx_view_t    [CtxCount-1:0] views,
+    input logic                        op_valid_q,
+    input logic                        op_busy_q,
     // verilator lint_off UNUSEDSIGNAL
-    input rrs_op_t                  op_q,
+    input rrs_op_t                     op_q,
+    input rrs_verdict_t                verdict_q,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                     op_load,
-    input logic                     flush_now,
-    input logic      [DieCount-1:0] known_q,
-    input logic                     take_valid,
-    input logic                     credit_ok,
-    input logic                     tag_ok,
-    input logic      [TagCount-1:0] tags_reserved,
-    input logic      [ TagBits-1:0] free_tag,
-    input logic                     aborting_q,
-    input logic                     abort_start
+    input logic                        op_load,
+    input logic                        flush_now,
+    input logic         [DieCount-1:0] known_q,
+    input logic                        take_valid,
+    input logic                        credit_ok,
+    input logic                        tag_ok,
+    input logic         [TagCount-1:0] tags_reserved,
+    input logic         [ TagBits-1:0] free_tag,
+    input logic                        match_valid,
+    input logic                        aborting_q,
+    input logic                        abort_start
 );
 
   localparam int unsigned AbortLimit = 32;
@@ -51,6 +56,7 @@ module ryg_rrs_sched_chk
   logic [      DieCount-1:0][CtxCount-1:0] owners;
   logic [      TagCount-1:0][CtxCount-1:0] tag_holders;
   logic [      CtxCount-1:0]               started_q;
+  logic [      TagCount-1:0]               sent_q;
   logic [AbortCountBits-1:0]               abort_count_q;
 
   always_comb begin
@@ -81,6 +87,25 @@ module ryg_rrs_sched_chk
   a_take_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
     take_valid |-> credit_ok && tag_ok && !tags_reserved[free_tag]);
+
+  // ---------------------------------------------------------------------------
+  // Delivery ends
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      if (take_valid) sent_q[free_tag] <= 1'b0;
+      if (llr_valid && llr_last) sent_q[llr_tag] <= 1'b1;
+    end
+  end
+
+  a_sent_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    llr_valid && llr_last |-> tags_reserved[llr_tag]);
+
+  a_match_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) match_valid |-> sent_q[verdict_q.tag]);
 
   // ---------------------------------------------------------------------------
   // Operations

@@ -55,6 +55,9 @@ module ryg_rrs_sched
     input logic             [CtxBits-1:0] data_sched_first_beat_ctx,
 
     // Decoder
+    input  logic                llr_valid,
+    input  logic                llr_last,
+    input  logic [ TagBits-1:0] llr_tag,
     input  logic                llr_credit,
     input  logic                vrd_valid,
     output logic                vrd_ready,
@@ -100,7 +103,7 @@ module ryg_rrs_sched
   logic                                        verdict_late;
   logic                                        verdict_stray;
   logic                                        take_valid;
-  logic                                        ended_valid;
+  logic                                        sent_valid;
   logic        [   TagCount-1:0]               release_tags;
   logic        [   TagCount-1:0]               keep_tags;
 
@@ -198,6 +201,8 @@ module ryg_rrs_sched
       .cut            (cut),
       .restart        (restart),
       .tag_drop       (tag_drop),
+      .sent_valid     (sent_valid),
+      .sent_tag       (llr_tag),
       .match_valid    (match_valid),
       .match_ctx      (match_ctx),
       .match_pass     (match_pass),
@@ -225,8 +230,8 @@ module ryg_rrs_sched
       .take_ctx        (pick_ctx),
       .first_beat_valid(data_sched_first_beat_valid),
       .first_beat_ctx  (data_sched_first_beat_ctx),
-      .ended_valid     (ended_valid),
-      .ended_tag       (views[data_sched_burst_end.ctx].tag),
+      .sent_valid      (sent_valid),
+      .sent_tag        (llr_tag),
       .flush           (flush_now),
       .release_tags    (release_tags),
       .keep_tags       (keep_tags),
@@ -265,7 +270,10 @@ module ryg_rrs_sched
   );
 
   // Reset is the only time the decoder may not hand over a verdict
-  assign vrd_ready = rst_n;
+  assign vrd_ready  = rst_n;
+
+  // A delivery ends in the cycle its last or closing beat is sent
+  assign sent_valid = llr_valid && llr_last;
 
   // Verdict register
   // The verdict port feeds the tag match and the credit count through a flop,
@@ -362,7 +370,6 @@ module ryg_rrs_sched
     end_status   = '{default: RrsAborted};
     release_tags = '0;
     keep_tags    = '0;
-    ended_valid  = 1'b0;
 
     if (op_done && op_q.kind == OpRead) read_done[op_q.ctx] = 1'b1;
 
@@ -378,8 +385,6 @@ module ryg_rrs_sched
         views[data_sched_burst_end.ctx].phase inside {CtxOut, CtxDue} &&
         views[data_sched_burst_end.ctx].die == data_sched_burst_end.die) begin
       burst_ok[data_sched_burst_end.ctx] = 1'b1;
-      ended_valid = ctx_delivering(views[data_sched_burst_end.ctx]) &&
-          views[data_sched_burst_end.ctx].tag_valid;
     end
 
     // Die timeouts

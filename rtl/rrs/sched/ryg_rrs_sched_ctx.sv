@@ -31,6 +31,10 @@ module ryg_rrs_sched_ctx
     input logic [CtxCount-1:0] restart,
     input logic [CtxCount-1:0] tag_drop,
 
+    // Last beat of a delivery on the LLR stream
+    input logic               sent_valid,
+    input logic [TagBits-1:0] sent_tag,
+
     // Matched verdicts
     input logic                match_valid,
     input logic [ CtxBits-1:0] match_ctx,
@@ -86,8 +90,8 @@ module ryg_rrs_sched_ctx
     for (int c = 0; c < CtxCount; c++) begin
       start_hit[c] = start_valid && (start.ctx == CtxBits'(c));
 
-      // Timer
-      if (view_q[c].phase == CtxVerdict && timer_q[c] != '0) begin
+      // Timer, held until the delivery's last beat is sent
+      if (view_q[c].phase == CtxVerdict && view_q[c].sent && timer_q[c] != '0) begin
         timer_d[c] = timer_q[c] - 1'b1;
       end
       expire[c] = (view_q[c].phase == CtxVerdict) && (verdict_timeout != '0) &&
@@ -178,6 +182,9 @@ module ryg_rrs_sched_ctx
             view_d[c].phase     = CtxPost;
             view_d[c].tag_valid = 1'b0;
             status_d[c]         = RrsVerdictTimeout;
+          end else if (sent_valid && view_q[c].tag_valid && view_q[c].tag == sent_tag) begin
+            view_d[c].sent = 1'b1;
+            timer_d[c]     = verdict_timeout;
           end
         end
 
@@ -186,10 +193,13 @@ module ryg_rrs_sched_ctx
         default: view_d[c].phase = CtxIdle;
       endcase
 
-      // Delivery end of a burst in Out, or of one that a flush cut a cycle late
+      // Delivery end of a burst in Out, or of one that a flush cut a cycle late.
+      // Its LLR beats leave the data path a few cycles later, so the timer is
+      // loaded here and held until the last one is sent.
       if (burst_ok[c] && view_q[c].phase inside {CtxOut, CtxDue}) begin
         if (ctx_delivering(view_q[c])) begin
           view_d[c].phase = CtxVerdict;
+          view_d[c].sent  = 1'b0;
           timer_d[c]      = verdict_timeout;
           if (view_q[c].soft_next) view_d[c].buffer_valid = 1'b0;
         end else begin
@@ -212,6 +222,7 @@ module ryg_rrs_sched_ctx
         view_d[c].buffer       = 1'b0;
         view_d[c].tag_valid    = 1'b0;
         view_d[c].tag          = '0;
+        view_d[c].sent         = 1'b0;
         info_d[c]              = '0;
         status_d[c]            = RrsOk;
         if (start.hard_limit == '0 && start.soft_range_fail) begin

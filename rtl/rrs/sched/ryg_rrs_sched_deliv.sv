@@ -25,8 +25,8 @@ module ryg_rrs_sched_deliv
     input logic [ CtxBits-1:0] take_ctx,
     input logic                first_beat_valid,
     input logic [ CtxBits-1:0] first_beat_ctx,
-    input logic                ended_valid,
-    input logic [ TagBits-1:0] ended_tag,
+    input logic                sent_valid,
+    input logic [ TagBits-1:0] sent_tag,
     input logic                flush,
     input logic [TagCount-1:0] release_tags,
     input logic [TagCount-1:0] keep_tags,
@@ -109,8 +109,7 @@ module ryg_rrs_sched_deliv
     if (vrd_valid) begin
       if (reserved_q[vrd_tag] && ended_q[vrd_tag] && verdict_owned) begin
         match_valid = 1'b1;
-      end else if (reserved_q[vrd_tag] &&
-                   (ended_q[vrd_tag] || (beat_q[vrd_tag] && settle_q[vrd_tag]))) begin
+      end else if (reserved_q[vrd_tag] && ended_q[vrd_tag]) begin
         verdict_late = 1'b1;
       end else begin
         verdict_stray = 1'b1;
@@ -155,10 +154,10 @@ module ryg_rrs_sched_deliv
       end
     end
 
-    // Last beat
-    if (ended_valid) begin
-      ended_d[ended_tag] = 1'b1;
-      beat_d[ended_tag]  = 1'b1;
+    // Last or closing beat sent on the LLR stream
+    if (sent_valid) begin
+      ended_d[sent_tag] = 1'b1;
+      beat_d[sent_tag]  = 1'b1;
     end
 
     // Verdicts free their tag
@@ -167,7 +166,8 @@ module ryg_rrs_sched_deliv
       settle_d[vrd_tag]   = 1'b0;
     end
 
-    // Cut and ended deliveries wait for late first-beat reports
+    // Cut and ended deliveries wait for late first-beat reports. One that sent a
+    // beat is ended by its closing beat.
     for (int t = 0; t < TagCount; t++) begin
       if (release_tags[t] && reserved_d[t]) begin
         settle_d[t] = 1'b1;
@@ -185,7 +185,6 @@ module ryg_rrs_sched_deliv
           if (!reserved_d[t]) begin
             settle_d[t] = 1'b0;
           end else if (beat_d[t]) begin
-            ended_d[t] = 1'b1;
             if (keep_q[t] && views[owner_q[t]].tag_valid && views[owner_q[t]].tag == TagBits'(t)) begin
               tag_drop[owner_q[t]] = 1'b1;
             end

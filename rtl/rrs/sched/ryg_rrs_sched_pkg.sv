@@ -45,6 +45,7 @@ package ryg_rrs_sched_pkg;
     logic                     buffer;
     logic                     tag_valid;
     logic [TagBits-1:0]       tag;
+    logic                     sent;
   } ctx_view_t;
 
   localparam int unsigned SettleCycles = 6;

@@ -22,6 +22,11 @@ module tb_rrs_sched;
   localparam int PickBudget = 5;
   localparam int SenseCycles = 40;
 
+  // Cycles from the report of a delivery's last PHY beat, and from the flush
+  // request that cuts it, to the LLR beat that ends the delivery
+  localparam int LastBeatDelay = SoftLatency + 1;
+  localparam int CloseBeatDelay = SoftLatency + 3;
+
   localparam int SoftOrderTb[7] = '{3, 2, 4, 1, 5, 0, 6};
 
   // ---------------------------------------------------------------------------
@@ -56,6 +61,9 @@ module tb_rrs_sched;
   rrs_burst_end_t                   data_sched_burst_end;
   logic                             data_sched_first_beat_valid;
   logic             [  CtxBits-1:0] data_sched_first_beat_ctx;
+  logic                             llr_valid;
+  logic                             llr_last;
+  logic             [  TagBits-1:0] llr_tag;
   logic                             llr_credit;
   logic                             vrd_valid;
   logic                             vrd_ready;
@@ -96,6 +104,9 @@ module tb_rrs_sched;
       .data_sched_burst_end       (data_sched_burst_end),
       .data_sched_first_beat_valid(data_sched_first_beat_valid),
       .data_sched_first_beat_ctx  (data_sched_first_beat_ctx),
+      .llr_valid                  (llr_valid),
+      .llr_last                   (llr_last),
+      .llr_tag                    (llr_tag),
       .llr_credit                 (llr_credit),
       .vrd_valid                  (vrd_valid),
       .vrd_ready                  (vrd_ready),
@@ -113,6 +124,7 @@ module tb_rrs_sched;
     rrs_start_t      start;
     int              pass_at;
     int              verdict_delay;
+    bit              stray_before;
     int              deliveries;
     int              attempts;
     int              last_step;
@@ -182,6 +194,8 @@ module tb_rrs_sched;
   int          op_log_ctx          [       $];
   int          op_log_cycle        [       $];
   int          op_log_tag          [       $];
+  int          last_beat_cycles    [       $];
+  int          last_beat_tags      [       $];
 
   // Die model
   int          die_ready_at        [DieCount];
@@ -300,6 +314,8 @@ module tb_rrs_sched;
     data_sched_poll_valid       = 1'b0;
     data_sched_burst_end_valid  = 1'b0;
     data_sched_first_beat_valid = 1'b0;
+    llr_valid                   = 1'b0;
+    llr_last                    = 1'b0;
     llr_credit                  = 1'b0;
     vrd_valid                   = 1'b0;
 
@@ -359,7 +375,10 @@ module tb_rrs_sched;
         if (env_op_busy) mark_cut(env_op, 0);
         if (burst_active) begin
           mark_cut(burst.op, 1);
-          if (burst_first_sent && delivering(burst.op.dout_kind)) owe_verdict(burst.op.tag, -1);
+          if (burst_first_sent && delivering(burst.op.dout_kind)) begin
+            send_last_beat(burst.op.tag, cycle + CloseBeatDelay);
+            owe_verdict(burst.op.tag, -1, cycle + CloseBeatDelay);
+          end
         end
         foreach (dout_queue[i]) mark_cut(dout_queue[i].op, 1);
         env_op_busy  = 0;
@@ -423,6 +442,14 @@ module tb_rrs_sched;
           burst_beat++;
           run_burst();
         end
+      end
+
+      // Last and closing LLR beats
+      if (last_beat_cycles.size() != 0 && last_beat_cycles[0] <= cycle) begin
+        void'(last_beat_cycles.pop_front());
+        llr_valid = 1'b1;
+        llr_last  = 1'b1;
+        llr_tag   = TagBits'(last_beat_tags.pop_front());
       end
 
       // First-beat reports held back, which a flush does not drop
@@ -527,9 +554,10 @@ module tb_rrs_sched;
     end
   endfunction
 
-  function automatic void owe_verdict(int tag, int r);
+  // Verdict of a delivery whose last or closing beat is sent in cycle sent
+  function automatic void owe_verdict(int tag, int r, int sent);
     tb_verdict_t v;
-    v.due  = cycle + cut_verdict_delay;
+    v.due  = sent + cut_verdict_delay;
     v.tag  = tag;
     v.pass = 1'b0;
     v.info = 16'hdead;
@@ -666,7 +694,10 @@ module tb_rrs_sched;
       if (burst.length_error) begin
         length_error_req = -1;
         mark_error_die(burst.op.die);
-        if (delivering(burst.op.dout_kind)) owe_verdict(burst.op.tag, -1);
+        if (delivering(burst.op.dout_kind)) begin
+          send_last_beat(burst.op.tag, cycle + LastBeatDelay);
+          owe_verdict(burst.op.tag, -1, cycle + LastBeatDelay);
+        end
         return;
       end
       if (r >= 0) begin
@@ -684,13 +715,29 @@ module tb_rrs_sched;
           v.pass          = pass;
           v.info          = 16'($urandom());
           v.req           = r;
-          v.due           = cycle + reqs[r].verdict_delay;
+          v.due           = cycle + LastBeatDelay + reqs[r].verdict_delay;
+          send_last_beat(burst.op.tag, cycle + LastBeatDelay);
           if (reqs[r].verdict_delay >= 0) insert_verdict(v);
+          if (reqs[r].stray_before) begin
+            v.pass = 1'b0;
+            v.info = 16'hbad0;
+            v.req  = -1;
+            v.due  = cycle + LastBeatDelay - 1;
+            insert_verdict(v);
+          end
         end else begin
           reqs[r].soft_pos++;
         end
       end
     end
+  endfunction
+
+  function automatic void send_last_beat(int tag, int at);
+    int i;
+    i = 0;
+    while (i < last_beat_cycles.size() && last_beat_cycles[i] <= at) i++;
+    last_beat_cycles.insert(i, at);
+    last_beat_tags.insert(i, tag);
   endfunction
 
   function automatic void insert_verdict(tb_verdict_t v);
@@ -841,6 +888,8 @@ module tb_rrs_sched;
     op_log_ctx.delete();
     op_log_cycle.delete();
     op_log_tag.delete();
+    last_beat_cycles.delete();
+    last_beat_tags.delete();
     restore_ops.delete();
     for (int c = 0; c < CtxCount; c++) ctx_req[c] = -1;
     for (int d = 0; d < DieCount; d++) begin
@@ -1182,6 +1231,32 @@ module tb_rrs_sched;
     end
     if (count_late != 1) fail("timeout edge: late verdicts");
     wait_idle();
+  endtask
+
+  // A delivery ends with its last LLR beat: a verdict one cycle before it is
+  // stray, and one VERDICT_TIMEOUT - 2 cycles after it is matched
+  task automatic case_delivery_end();
+    int a;
+    int b;
+    reset_all();
+    credit_grants = 2;
+    regs_cfg.verdict_timeout = 24'd40;
+    a = new_request(0, 1, 0, 0);
+    reqs[a].stray_before = 1;
+    reqs[a].start.beats = CwBeatBits'(12);
+    start_request(a);
+    wait_done(a);
+    check_policy(a, "verdict before the last beat");
+    if (count_stray != 1) fail($sformatf("verdict before the last beat: %0d stray", count_stray));
+    if (count_pass != 1 || count_fail != 0) fail("verdict before the last beat: matched");
+    b = new_request(1, 1, 0, 0);
+    reqs[b].verdict_delay = 38;
+    start_request(b);
+    wait_done(b);
+    check_policy(b, "verdict VERDICT_TIMEOUT - 2 cycles after the last beat");
+    if (count_timeout != 0) fail("verdict VERDICT_TIMEOUT - 2 cycles after the last beat: expired");
+    wait_idle();
+    if (sched_regs_status.tags_reserved != '0) fail("delivery end: tag left reserved");
   endtask
 
   // Verdict and abort in one cycle: ABORTED, and the verdict frees its tag
@@ -1809,6 +1884,7 @@ module tb_rrs_sched;
         "soft_cut",
         "late_report",
         "timeout_edge",
+        "delivery_end",
         "verdict_abort",
         "reset",
         "late",
@@ -1840,6 +1916,7 @@ module tb_rrs_sched;
         "soft_cut":      case_soft_cut();
         "late_report":   case_late_report();
         "timeout_edge":  case_timeout_edge();
+        "delivery_end":  case_delivery_end();
         "verdict_abort": case_verdict_abort();
         "reset":         case_reset();
         "late":          case_late_verdict();
