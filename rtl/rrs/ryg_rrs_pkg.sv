@@ -303,7 +303,6 @@ package ryg_rrs_pkg;
     logic                     soft_read;
     logic [SoftIndexBits-1:0] soft_index;
     logic [SoftStepBits-1:0]  soft_step;
-    logic                     write_all;
     rrs_dout_kind_e           dout_kind;
     logic                     buffer;
     logic [TagBits-1:0]       tag;

@@ -341,8 +341,8 @@ module ryg_rrs_levels
   always_comb begin
     for (int level = 0; level < ModeLevels; level++) begin
       needed_s3[level] = op_levels[level] && (op_restore || op_q.level_mask[level]) &&
-          ((op_q.write_all && !op_restore) || !cache_sel_valid[level] ||
-           sched_levels_invalidate[op_q.die] || (cache_sel_offset[level] != offsets_q[level]));
+          (!cache_sel_valid[level] || sched_levels_invalidate[op_q.die] ||
+           (cache_sel_offset[level] != offsets_q[level]));
     end
   end
 

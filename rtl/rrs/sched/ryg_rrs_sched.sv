@@ -109,7 +109,6 @@ module ryg_rrs_sched
 
   // Dies
   logic        [   DieCount-1:0]               known_q;
-  logic        [   DieCount-1:0]               fresh_q;
   logic        [   DieCount-1:0]               polling_q;
   logic        [   DieCount-1:0]               known_d;
   logic        [   DieCount-1:0]               owner_valid;
@@ -475,7 +474,6 @@ module ryg_rrs_sched
       .read_done_valid    (op_done && op_q.kind == OpRead),
       .read_done_die      (op_q.die),
       .poll_pick_valid    (pick_valid && pick_class == PickPoll),
-      .read_pick_valid    (pick_valid && pick_class == PickRead),
       .pick_die           (pick_die),
       .poll_valid         (data_sched_poll_valid),
       .poll_die           (data_sched_poll.die),
@@ -486,7 +484,6 @@ module ryg_rrs_sched
       .abort              (abort_start),
       .known              (known_q),
       .known_next         (known_d),
-      .fresh              (fresh_q),
       .poll_ok            (poll_ok),
       .polling            (polling_q),
       .die_timeout_unknown(die_timeout_unknown),
@@ -545,9 +542,8 @@ module ryg_rrs_sched
         op_d.dout_kind = DoutPoll;
       end
       default: begin
-        op_d.kind      = OpRead;
-        op_d.write_all = fresh_q[pick_die];
-        op_d.tag       = '0;
+        op_d.kind = OpRead;
+        op_d.tag  = '0;
       end
     endcase
 

@@ -20,7 +20,6 @@ module ryg_rrs_sched_die
     input logic               read_done_valid,
     input logic [DieBits-1:0] read_done_die,
     input logic               poll_pick_valid,
-    input logic               read_pick_valid,
     input logic [DieBits-1:0] pick_die,
     input logic               poll_valid,
     input logic [DieBits-1:0] poll_die,
@@ -35,7 +34,6 @@ module ryg_rrs_sched_die
     // State
     output logic [DieCount-1:0] known,
     output logic [DieCount-1:0] known_next,
-    output logic [DieCount-1:0] fresh,
     output logic [DieCount-1:0] poll_ok,
     output logic [DieCount-1:0] polling,
     output logic [DieCount-1:0] die_timeout_unknown,
@@ -47,14 +45,12 @@ module ryg_rrs_sched_die
   // Declarations
   // ---------------------------------------------------------------------------
   logic [DieCount-1:0]                known_q;
-  logic [DieCount-1:0]                fresh_q;
   logic [DieCount-1:0]                armed_q;
   logic [DieCount-1:0]                polling_q;
   logic [DieCount-1:0][TimerBits-1:0] timer_q;
   logic [DieCount-1:0][TimerBits-1:0] busy_q;
   logic [DieCount-1:0]                invalidate_q;
   logic [DieCount-1:0]                known_d;
-  logic [DieCount-1:0]                fresh_d;
   logic [DieCount-1:0]                armed_d;
   logic [DieCount-1:0]                polling_d;
   logic [DieCount-1:0][TimerBits-1:0] timer_d;
@@ -68,7 +64,6 @@ module ryg_rrs_sched_die
   // ---------------------------------------------------------------------------
   always_comb begin
     known_d             = known_q;
-    fresh_d             = fresh_q;
     armed_d             = armed_q;
     polling_d           = polling_q;
     timer_d             = timer_q;
@@ -99,17 +94,13 @@ module ryg_rrs_sched_die
       armed_d[pick_die]   = 1'b0;
       polling_d[pick_die] = 1'b1;
     end
-    if (read_pick_valid) fresh_d[pick_die] = 1'b0;
 
     // Poll results
     if (poll_valid) begin
       polling_d[poll_die] = 1'b0;
       if (poll_ready) begin
-        busy_d[poll_die] = '0;
-        if (!known_q[poll_die]) begin
-          known_d[poll_die] = 1'b1;
-          fresh_d[poll_die] = 1'b1;
-        end
+        busy_d[poll_die]  = '0;
+        known_d[poll_die] = 1'b1;
       end else if (!known_q[poll_die] || owner_sense[poll_die]) begin
         busy_seen[poll_die] = 1'b1;
       end
@@ -142,7 +133,6 @@ module ryg_rrs_sched_die
     for (int d = 0; d < DieCount; d++) begin
       if (unknown_now[d]) begin
         known_d[d] = 1'b0;
-        fresh_d[d] = 1'b0;
         armed_d[d] = 1'b0;
         busy_d[d]  = '0;
       end
@@ -155,7 +145,6 @@ module ryg_rrs_sched_die
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       known_q      <= '0;
-      fresh_q      <= '0;
       armed_q      <= '0;
       polling_q    <= '0;
       timer_q      <= '0;
@@ -163,7 +152,6 @@ module ryg_rrs_sched_die
       invalidate_q <= '0;
     end else begin
       known_q      <= known_d;
-      fresh_q      <= fresh_d;
       armed_q      <= armed_d;
       polling_q    <= polling_d;
       timer_q      <= timer_d;
@@ -184,7 +172,6 @@ module ryg_rrs_sched_die
 
   assign known      = known_q;
   assign known_next = known_d;
-  assign fresh      = fresh_q;
   assign polling    = polling_q;
   assign invalidate = invalidate_q;
 

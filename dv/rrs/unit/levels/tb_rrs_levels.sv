@@ -220,8 +220,7 @@ module tb_rrs_levels;
         if (op.kind == OpRestore) begin
           needed[level] = !cache_valid[die][entry] || (cache_offset[die][entry] != 0);
         end else if (op.level_mask[level]) begin
-          needed[level] = op.write_all || !cache_valid[die][entry] ||
-              (cache_offset[die][entry] != offsets[level]);
+          needed[level] = !cache_valid[die][entry] || (cache_offset[die][entry] != offsets[level]);
         end
       end
     end
@@ -543,7 +542,6 @@ module tb_rrs_levels;
     op.soft_read  = 1'b0;
     op.soft_index = '0;
     op.soft_step  = '0;
-    op.write_all  = 1'b0;
     op.dout_kind  = rrs_dout_kind_e'(rand_below(5));
     op.buffer     = 1'(rand_word());
     op.tag        = TagBits'(rand_word());
@@ -702,16 +700,8 @@ module tb_rrs_levels;
     retry[2][4] = 1;
     run_op(make_op(OpRead, 2, 2, 'h7F, 1, 2));
     expect_true(level_jobs_of_op == 1, "one moved level, not one job");
-    // Write-all rewrites every masked level
     run_op(make_op(OpRead, 2, 2, 'h7F, 1, 2));
     expect_true(level_jobs_of_op == 0, "cache not used");
-    begin
-      rrs_op_t op;
-      op = make_op(OpRead, 2, 2, 'h2A, 1, 2);
-      op.write_all = 1'b1;
-      run_op(op);
-      expect_true(level_jobs_of_op == 3, "write-all did not write the masked levels");
-    end
   endtask
 
   task automatic test_shared_templates();
@@ -803,6 +793,24 @@ module tb_rrs_levels;
     expect_true(level_jobs_of_op == 15, "restore of QLC");
     run_op(make_op(OpRestore, 0, 2, 0, 0, 0));
     expect_true(level_jobs_of_op == 0, "QLC restore touched TLC");
+  endtask
+
+  // Restore of an unknown die's SLC and MLC levels, then its first read at
+  // offset 0: the cache decides, and no level changes
+  task automatic test_restore_read();
+    int mark;
+    load_plain_tables();
+    for (int die = 0; die < DieCount; die++) begin
+      invalidate(die);
+      run_op(make_op(OpRestore, die, 0, 0, 0, 0));
+      expect_true(level_jobs_of_op == 1, "restore of SLC");
+      run_op(make_op(OpRestore, die, 1, 0, 0, 0));
+      expect_true(level_jobs_of_op == 3, "restore of MLC");
+      mark = read_only_seen;
+      run_op(make_op(OpRead, die, die % 2, (die % 2 == 0) ? 'h1 : 'h7, die, die));
+      expect_true(level_jobs_of_op == 0, "first read after the restore changed a level");
+      expect_true(read_only_seen == mark + 1, "first read after the restore not read alone");
+    end
   endtask
 
   task automatic test_flush();
@@ -901,7 +909,6 @@ module tb_rrs_levels;
           op.soft_index = SoftIndexBits'(rand_below(SoftReads));
           op.soft_step  = SoftStepBits'(rand_percent(80) ? 1 + rand_below(30) : rand_below(256));
         end
-        op.write_all = rand_percent(5);
       end else if (kind < 7) begin
         op = make_op(OpRestore, rand_below(DieCount), mode, 0, 0, 0);
       end else if (kind < 9) begin
@@ -968,6 +975,7 @@ module tb_rrs_levels;
     test_shared_templates();
     test_invalidate_update();
     test_restore();
+    test_restore_read();
     test_flush();
     test_random();
     test_reset_in_traffic();

@@ -202,7 +202,7 @@ module tb_rrs_sched;
   bit          die_stuck           [DieCount];
   bit          die_fail            [DieCount];
   bit          die_known           [DieCount];
-  bit          die_fresh           [DieCount];
+  int          die_invalidated     [DieCount];
   int          die_owner           [DieCount];
 
   // Decoder model
@@ -364,6 +364,9 @@ module tb_rrs_sched;
         last_history_step  = sched_regs_history_step;
       end
       if (sched_levels_op_valid) last_op_valid_cycle = cycle;
+      for (int d = 0; d < DieCount; d++) begin
+        if (sched_levels_invalidate[d]) die_invalidated[d] = cycle;
+      end
 
       // Flush: the walker drops its job, the level unit its operation and the
       // data path its DOUT queue
@@ -534,7 +537,6 @@ module tb_rrs_sched;
   // ---------------------------------------------------------------------------
   function automatic void mark_unknown(int d);
     die_known[d] = 0;
-    die_fresh[d] = 0;
   endfunction
 
   function automatic void mark_error_die(int d);
@@ -575,7 +577,6 @@ module tb_rrs_sched;
     if (op.kind == OpRestore) begin
       restore_ops.push_back(op.die * 4 + op.mode);
       if (!die_known[op.die]) fail("restore operation on a die of unknown state");
-      if (op.write_all) fail("restore operation with write_all");
       return;
     end
     if (op.kind == OpPoll) begin
@@ -602,10 +603,6 @@ module tb_rrs_sched;
              "read of request %0d on die %0d owned by request %0d", r, op.die, die_owner[op.die]));
       end
       die_owner[op.die] = r;
-      if (op.write_all != die_fresh[op.die]) begin
-        fail($sformatf("write_all %0d, expected %0d", op.write_all, die_fresh[op.die]));
-      end
-      die_fresh[op.die] = 0;
       if (reqs[r].first_read_cycle < 0) reqs[r].first_read_cycle = cycle;
       if (reqs[r].expect_new && reqs[r].fail_cycle > 0 && die_known[op.die]) begin
         if (cycle - reqs[r].fail_cycle > retry_latency_max) begin
@@ -667,7 +664,6 @@ module tb_rrs_sched;
       data_sched_poll.fail  = die_fail[burst.op.die];
       if (data_sched_poll.ready && !die_known[burst.op.die]) begin
         die_known[burst.op.die] = 1;
-        die_fresh[burst.op.die] = 1;
       end else if (data_sched_poll.ready && data_sched_poll.fail && die_owner[burst.op.die] >= 0) begin
         mark_error_die(burst.op.die);
       end
@@ -893,12 +889,12 @@ module tb_rrs_sched;
     restore_ops.delete();
     for (int c = 0; c < CtxCount; c++) ctx_req[c] = -1;
     for (int d = 0; d < DieCount; d++) begin
-      die_ready_at[d] = 0;
-      die_stuck[d]    = 0;
-      die_fail[d]     = 0;
-      die_known[d]    = 0;
-      die_fresh[d]    = 0;
-      die_owner[d]    = -1;
+      die_ready_at[d]    = 0;
+      die_stuck[d]       = 0;
+      die_fail[d]        = 0;
+      die_known[d]       = 0;
+      die_invalidated[d] = -1;
+      die_owner[d]       = -1;
     end
     env_op_busy = 0;
     burst_active = 0;
@@ -1819,6 +1815,50 @@ module tb_rrs_sched;
     if (sched_regs_status.restore_busy) fail("restore abort: still busy");
   endtask
 
+  // The first read of each die after a restore that wrote its SLC and MLC
+  // levels: the die stays known and its cache valid, so the read follows
+  task automatic case_restore_read();
+    int limit;
+    int r[DieCount];
+    int restored[DieCount];
+    reset_all();
+    credit_grants = 4;
+    regs_cfg.restore_modes = 4'b0011;
+    restore_request = 1;
+    step(2);
+    limit = cycle + WaitLimit;
+    while (count_restore_done == 0 && cycle < limit) step(1);
+    if (count_restore_done != 1) fail("restore then read: no restore_done");
+    if (restore_ops.size() != 2 * DieCount) begin
+      fail($sformatf("restore then read: %0d restore operations", restore_ops.size()));
+    end
+    restored = '{default: -1};
+    foreach (op_log_kind[i]) begin
+      if (op_log_kind[i] == OpRestore) restored[op_log_die[i]] = op_log_cycle[i];
+    end
+    for (int d = 0; d < DieCount; d++) begin
+      r[d] = new_request(d, 1, 0, 0);
+      reqs[r[d]].start.mode = cell_mode_e'(d % 2);
+      reqs[r[d]].start.level_mask = (d % 2 == 0) ? ModeLevels'(1) : ModeLevels'(7);
+      start_request(r[d]);
+    end
+    for (int d = 0; d < DieCount; d++) begin
+      wait_done(r[d]);
+      check_policy(r[d], $sformatf("restore then read on die %0d", d));
+      if (restored[d] < 0) fail($sformatf("restore then read: die %0d not restored", d));
+      if (die_invalidated[d] > restored[d]) begin
+        fail($sformatf("restore then read: die %0d cache invalidated after its restore", d));
+      end
+      foreach (op_log_kind[i]) begin
+        if (op_log_kind[i] == OpPoll && op_log_die[i] == d && op_log_cycle[i] > restored[d] &&
+            op_log_cycle[i] < reqs[r[d]].first_read_cycle) begin
+          fail($sformatf("restore then read: die %0d polled again before its read", d));
+        end
+      end
+    end
+    wait_idle();
+  endtask
+
   task automatic case_random();
     int r;
     int list[$];
@@ -1896,6 +1936,7 @@ module tb_rrs_sched;
         "abort",
         "abort_idle",
         "restore",
+        "restore_read",
         "random",
         "random_abort",
         "flush_known",
@@ -1930,6 +1971,7 @@ module tb_rrs_sched;
         "abort":         for (int phase = 0; phase < 6; phase++) case_abort(phase);
         "abort_idle":    case_abort_idle();
         "restore":       case_restore();
+        "restore_read":  case_restore_read();
         "random_abort":  case_random_abort();
         "random":        case_random();
         default:         fail($sformatf("no case %s", names[i]));
