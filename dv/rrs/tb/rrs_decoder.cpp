@@ -18,7 +18,40 @@ void Decoder::error(const std::string& message) {
 }
 
 void Decoder::inject_verdict(int tag, bool pass, uint16_t info, uint64_t at_cycle) {
-  pending_.push_back({at_cycle, tag & 15, pass, info, false});
+  pending_.push_back({at_cycle, tag & 15, pass, info, false, -1});
+}
+
+size_t Decoder::script_verdict(const ScriptedVerdict& script) {
+  scripts.push_back(script);
+  scripts.back().placed = false;
+  scripts.back().tag = -1;
+  scripts.back().sent = 0;
+  return scripts.size() - 1;
+}
+
+void Decoder::cancel_scripts() {
+  for (auto& script : scripts) script.placed = true;
+}
+
+// Scripted verdicts due before or at the open delivery's llr_last
+void Decoder::place_early_verdicts(bool last) {
+  for (size_t index = 0; index < scripts.size(); ++index) {
+    ScriptedVerdict& script = scripts[index];
+    if (script.delivery != current_.number || script.offset > 0 || script.placed) continue;
+    const int after = script.beats + script.offset - 1;
+    if (after < 1 || last) {
+      error(format("verdict scripted %d cycles from llr_last of delivery %llu cannot be placed "
+                   "after %d beats",
+                   script.offset, static_cast<unsigned long long>(script.delivery), beats_taken_));
+      script.placed = true;
+      continue;
+    }
+    if (beats_taken_ != after) continue;
+    script.placed = true;
+    script.tag = current_.tag;
+    pending_.push_back({*cycle_ + 1, current_.tag, script.pass, script.info, false,
+                        static_cast<int>(index)});
+  }
 }
 
 // ----------------------------------------------------------------------------
@@ -64,12 +97,29 @@ void Decoder::finish_delivery() {
   deliveries.push_back(current_);
   Judgement judgement;
   if (judge) judgement = judge(current_);
+
+  // A script of the delivery's own verdict overrides the judgement
+  int script = -1;
+  for (size_t index = 0; index < scripts.size(); ++index)
+    if (scripts[index].delivery == current_.number && scripts[index].offset > 0 &&
+        !scripts[index].placed)
+      script = static_cast<int>(index);
+  if (script >= 0) {
+    ScriptedVerdict& chosen = scripts[static_cast<size_t>(script)];
+    chosen.placed = true;
+    chosen.tag = current_.tag;
+    judgement.pass = chosen.pass;
+    judgement.info = chosen.info;
+    judgement.latency = chosen.offset - 1;
+    judgement.withhold = false;
+  }
+
   if (judgement.withhold) return;
   const int latency = judgement.latency >= 0
                           ? judgement.latency
                           : static_cast<int>(rng_.range(latency_min, latency_max));
   pending_.push_back({*cycle_ + 1 + static_cast<uint64_t>(latency), current_.tag, judgement.pass,
-                      judgement.info, true});
+                      judgement.info, true, script});
 }
 
 void Decoder::step(const DecoderIn& in) {
@@ -101,6 +151,7 @@ void Decoder::step(const DecoderIn& in) {
       const Pending verdict = pending_[static_cast<size_t>(out_verdict_)];
       pending_.erase(pending_.begin() + out_verdict_);
       ++verdicts_sent;
+      if (verdict.script >= 0) scripts[static_cast<size_t>(verdict.script)].sent = *cycle_;
       if (on_verdict) on_verdict(*cycle_, verdict.tag, verdict.pass, verdict.info);
       if (verdict.holds_slot) {
         --occupied_;
@@ -127,8 +178,10 @@ void Decoder::step(const DecoderIn& in) {
     ++occupied_;
     open_ = true;
     current_ = Delivery();
+    current_.number = started_++;
     current_.tag = in.llr_tag;
     current_.first_cycle = *cycle_;
+    beats_taken_ = 0;
   } else if (in.llr_tag != current_.tag) {
     error(format("tag changed from %d to %d inside a delivery", current_.tag, in.llr_tag));
   }
@@ -142,6 +195,8 @@ void Decoder::step(const DecoderIn& in) {
   } else {
     current_.beats.push_back(in.llrs);
   }
+  ++beats_taken_;
+  place_early_verdicts(in.llr_last);
   if (in.llr_last) finish_delivery();
 }
 

@@ -39,6 +39,7 @@ struct DecoderOut {
 };
 
 struct Delivery {
+  uint64_t number = 0;  // deliveries counted from the first, by their first beat
   int tag = 0;
   std::vector<LlrCells> beats;
   bool aborted = false;
@@ -52,6 +53,23 @@ struct Judgement {
   uint16_t info = 0;
   int latency = -1;       // last beat to verdict, -1 draws one
   bool withhold = false;  // never answer, nor return the slot
+};
+
+// A verdict placed by its cycle relative to the llr_last cycle of one
+// delivery. A positive offset is the delivery's own verdict, sent that many
+// cycles after llr_last in place of the judged one. An offset of 0 or less
+// adds a verdict with the delivery's tag that holds no slot. It is placed
+// once beats + offset - 1 beats are taken, so it comes -offset cycles before
+// llr_last when the beats come back to back.
+struct ScriptedVerdict {
+  uint64_t delivery = 0;
+  int offset = 1;
+  int beats = 0;
+  bool pass = false;
+  uint16_t info = 0;
+  bool placed = false;
+  int tag = -1;       // tag of the delivery, once placed
+  uint64_t sent = 0;  // cycle of the transfer, 0 until then
 };
 
 class Decoder {
@@ -70,6 +88,13 @@ class Decoder {
 
   // A verdict outside the slot accounting, for stray and late cases
   void inject_verdict(int tag, bool pass, uint16_t info, uint64_t at_cycle);
+
+  // Returns the script's index in scripts
+  size_t script_verdict(const ScriptedVerdict& script);
+  // Scripts not placed yet are dropped
+  void cancel_scripts();
+  std::vector<ScriptedVerdict> scripts;
+  uint64_t deliveries_started() const { return started_; }
 
   // Figures
   std::vector<Delivery> deliveries;
@@ -92,11 +117,13 @@ class Decoder {
     bool pass = false;
     uint16_t info = 0;
     bool holds_slot = false;
+    int script = -1;
   };
 
   void error(const std::string& message);
   void finish_delivery();
   void drop_everything();
+  void place_early_verdicts(bool last);
 
   Rng rng_;
   const uint64_t* cycle_;
@@ -105,6 +132,8 @@ class Decoder {
   bool link_prev_ = false;
   bool open_ = false;
   Delivery current_;
+  uint64_t started_ = 0;
+  int beats_taken_ = 0;
   int occupied_ = 0;
   int grants_unused_ = 0;
   std::vector<Pending> pending_;

@@ -25,9 +25,6 @@ constexpr uint64_t kAbortIdle = 32;
 // CMD.ABORT to its flush, when no flush is seen
 constexpr uint64_t kAbortFlush = 8;
 
-// Where the verdict timer starts and stops is not visible at the ports
-constexpr uint64_t kTimerSlack = 4;
-
 // Level-table writes between a read's pick and its array read
 constexpr size_t kVersions = 4;
 
@@ -745,10 +742,11 @@ bool RrsScoreboard::apply_verdicts() {
 
 void RrsScoreboard::verdict_matched(uint64_t cycle, Tracked& request, const Verdict& verdict,
                                     uint64_t delivery_end) {
+  // The delivery ends in its llr_last cycle, and a verdict up to
+  // VERDICT_TIMEOUT cycles after it is matched, also where it meets the expiry
   const uint64_t timeout = config_.verdict_timeout;
   const uint64_t delay = verdict.cycle - delivery_end;
-  const bool in_time = timeout == 0 || delay <= timeout + kTimerSlack;
-  const bool timed_out = timeout != 0 && delay + kTimerSlack >= timeout;
+  const bool timed_out = timeout != 0 && delay > timeout;
 
   request.verdict_cycle = cycle;
   request.verdict_seen = true;
@@ -767,8 +765,7 @@ void RrsScoreboard::verdict_matched(uint64_t cycle, Tracked& request, const Verd
       expired.predictor.end(kStatusVerdictTimeout);
       expired.final_cycle = delivery_end + timeout;
       next.push_back(expired);
-    }
-    if (in_time) {
+    } else {
       option.predictor.verdict(verdict.pass, verdict.info);
       if (option.predictor.done()) option.final_cycle = cycle;
       if (option.predictor.history_write().valid) history = option.predictor.history_write();
@@ -873,7 +870,7 @@ bool RrsScoreboard::completion_fits(const Tracked& request, uint64_t cycle,
     if (!predictor.done() && completion.status == kStatusVerdictTimeout &&
         predictor.phase() == RequestPredictor::Phase::kVerdict && request.delivery_paired &&
         config_.verdict_timeout != 0 &&
-        cycle + kTimerSlack >= request.delivery_end + config_.verdict_timeout) {
+        cycle > request.delivery_end + config_.verdict_timeout) {
       allowed = true;
     }
 
