@@ -102,6 +102,7 @@ module ryg_cmd_seq
   // Polarity and offset limits are read by the sweep controller only
   // verilator lint_off UNUSEDSIGNAL
   level_entry_t                                                setup_level_entry;
+  level_entry_t                                                job_level_entry;
   // verilator lint_on UNUSEDSIGNAL
   logic         [   LevelEntryBits-1:0]                        setup_level_select;
   mode_entry_t  [        ModeCount-1:0]                        mode_table;
@@ -127,10 +128,12 @@ module ryg_cmd_seq
   logic                                                        setup_restore_empty;
   logic signed  [        LevelBits-1:0]                        setup_offset;
   logic         [                  7:0]                        setup_offset_byte;
+  logic         [                  7:0]                        setup_main_byte;
 
   // Request state
   slot_t        [        SlotCount-1:0]                        slot_q;
   logic         [                  7:0]                        offset_byte_q;
+  logic         [                  7:0]                        main_byte_q;
   logic         [          RowBits-1:0]                        row_q;
   logic         [       ColumnBits-1:0]                        column_q;
   logic         [    BeatIndexBits-1:0]                        page_beats_q;
@@ -203,6 +206,8 @@ module ryg_cmd_seq
       .sweep_level_entry    (seq_sweep_level_entry),
       .setup_level_select   (setup_level_select),
       .setup_level_entry    (setup_level_entry),
+      .job_level_select     (sweep_seq_req.level_entry),
+      .job_level_entry      (job_level_entry),
       .mode_table           (mode_table),
       .slot_index           (setup_slot_start),
       .slot_stop            (setup_slot_stop),
@@ -221,8 +226,6 @@ module ryg_cmd_seq
   assign req_accept = sweep_seq_req_valid && ready_q && !sweep_unit_stop;
 
   // Level and mode of the templates
-  // Every DIN_OFFSET of a request, in any of its templates, gives the offset
-  // byte of the level change that the request runs.
   assign setup_level_select = (op_start && pending_q.valid) ? pending_q.level_entry :
       sweep_seq_req.level_entry;
   assign start_template = mode_table[sweep_seq_req.mode].start_start;
@@ -264,7 +267,10 @@ module ryg_cmd_seq
   assign setup_restore_empty = slot_used[SlotEnd] && !slot_d[SlotChange].present &&
       !slot_d[SlotEnd].present;
 
-  // Offset byte, zero offset for every restore
+  // Offset bytes, zero offset outside a read
+  // The change and end slots take the byte of the level that they change or
+  // restore, and the main slot that of the job's own level. The two differ for
+  // the start template behind a pending restore.
   assign setup_offset = op_read ? sweep_seq_req.level : LevelBits'(0);
 
   ryg_offset_encode u_encode (
@@ -276,10 +282,20 @@ module ryg_cmd_seq
       .offset_byte(setup_offset_byte)
   );
 
+  ryg_offset_encode u_encode_main (
+      .offset     (setup_offset),
+      .encoding   (job_level_entry.encoding),
+      .field_width(job_level_entry.field_width),
+      .bit_pos    (job_level_entry.bit_pos),
+      .const_bits (job_level_entry.const_bits),
+      .offset_byte(setup_main_byte)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_q            <= '0;
       offset_byte_q     <= '0;
+      main_byte_q       <= '0;
       row_q             <= '0;
       column_q          <= '0;
       page_beats_q      <= '0;
@@ -289,6 +305,7 @@ module ryg_cmd_seq
     end else if (req_accept) begin
       slot_q            <= slot_d;
       offset_byte_q     <= setup_offset_byte;
+      main_byte_q       <= setup_main_byte;
       row_q             <= sweep_seq_req.row;
       column_q          <= sweep_seq_req.column;
       page_beats_q      <= sweep_seq_req.ctx.page_beats;
@@ -421,7 +438,7 @@ module ryg_cmd_seq
       end
       TplDinOffset: begin
         walk_phy_entry.kind = PhyDin;
-        walk_phy_entry.arg  = 16'(offset_byte_q);
+        walk_phy_entry.arg  = 16'((walk_slot_q == SlotMain) ? main_byte_q : offset_byte_q);
       end
       TplWaitRb: begin
         walk_phy_entry.kind = PhyWaitRb;

@@ -27,6 +27,8 @@ module ryg_feature_table
     output level_entry_t                      sweep_level_entry,
     input  logic         [LevelEntryBits-1:0] setup_level_select,
     output level_entry_t                      setup_level_entry,
+    input  logic         [LevelEntryBits-1:0] job_level_select,
+    output level_entry_t                      job_level_entry,
     output mode_entry_t  [     ModeCount-1:0] mode_table,
 
     // Template lookups
@@ -171,6 +173,7 @@ module ryg_feature_table
     read_level        = '0;
     sweep_level_entry = '0;
     setup_level_entry = '0;
+    job_level_entry   = '0;
     for (int unsigned i = 0; i < LevelEntries; i++) begin
       if (table_read.index == TemplateIndexBits'(i)) begin
         read_level = level_q[i];
@@ -180,6 +183,9 @@ module ryg_feature_table
       end
       if (setup_level_select == LevelEntryBits'(i)) begin
         setup_level_entry = level_q[i];
+      end
+      if (job_level_select == LevelEntryBits'(i)) begin
+        job_level_entry = level_q[i];
       end
     end
   end

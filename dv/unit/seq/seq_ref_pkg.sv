@@ -240,29 +240,30 @@ package seq_ref_pkg;
       return count;
     endfunction
 
-    // Entries of one request, in order. A DIN_OFFSET in any template of the
-    // request gives the offset byte of the level change that the request runs.
+    // Entries of one request, in order. A DIN_OFFSET gives the read's offset in
+    // a level change, offset 0 of the restored level in a restore, and offset 0
+    // of the job's level in a start or end template.
     function void expand(seq_req_t req, int request, ref expect_t list[$]);
       int level;
       int mode;
       int count;
       int offset_value;
+      int restore_value;
       level = int'(req.level_entry);
       mode  = int'(req.mode);
       case (req.op)
         SeqOpStart: begin
           if (pending.valid) begin
-            offset_value = offset_byte(pending.level, 0);
-            count = walk(change_start(pending.level), pending.target, offset_value, req, 1, 0,
+            restore_value = offset_byte(pending.level, 0);
+            count = walk(change_start(pending.level), pending.target, restore_value, req, 1, 0,
                          request, list);
             count += walk(
-                end_start(pending.mode), pending.target, offset_value, req, 1, 0, request, list
+                end_start(pending.mode), pending.target, restore_value, req, 1, 0, request, list
             );
             if (count == 0) pending.valid = 0;
             else list[$].clear_pending = 1;
-          end else begin
-            offset_value = offset_byte(level, 0);
           end
+          offset_value = offset_byte(level, 0);
           void'(walk(start_start(mode), int'(req.target), offset_value, req, 0, 0, request, list));
         end
         SeqOpRead: begin

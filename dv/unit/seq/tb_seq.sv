@@ -235,6 +235,10 @@ module tb_seq;
   int                waiting_at_last_beat;
   int                last_beats;
 
+  // Entries taken while logging
+  bit                log_fired;
+  phy_entry_t        fired_log             [ $];
+
   function automatic string entry_text(logic [20:0] entry);
     return $sformatf("kind %0d target %0d arg %04h", entry[20:18], entry[17:16], entry[15:0]);
   endfunction
@@ -379,6 +383,7 @@ module tb_seq;
         fail($sformatf("entry %s, expected %s", entry_text(phy_cmd_entry), entry_text(item.entry)));
       model.accepted(item, current_req);
       kind_count[int'(phy_cmd_entry.kind)]++;
+      if (log_fired) fired_log.push_back(phy_cmd_entry);
       if ($test$plusargs("trace")) $display("%0d fire %s", cycle, entry_text(phy_cmd_entry));
       entries_checked++;
     end
@@ -575,6 +580,15 @@ module tb_seq;
     sweep_unit_stop = 1'b0;
     if (!phy_flush || phy_cmd_valid || !seq_sweep_idle) fail("no flush after the stop");
     step();
+  endtask
+
+  task automatic wait_pending();
+    int waited;
+    waited = 0;
+    while (!seq_regs_restore_pending) begin
+      step();
+      if (++waited > WaitLimit) fail("restore never pending");
+    end
   endtask
 
   task automatic wait_cycles(int count);
@@ -1007,6 +1021,64 @@ module tb_seq;
     wait_cycles(4);
   endtask
 
+  // Offset byte of a start template after a pending restore
+  //   level 0: change at 20, read at 30, offset binary in bits 7:0, offset 0 is 0x80
+  //   level 2: change at 20, read at 30, two's complement in bits 7:0, offset 0 is 0x00
+  //   mode 0:  start at 40, end at 45
+  //   mode 1:  start at 50 (CMD 0xDB, DIN_OFFSET), end at 45
+  task automatic restore_then_start(int restore_level, int job_level, int restore_byte,
+                                    int job_byte);
+    phy_entry_t din_restore[$];
+    phy_entry_t din_start  [$];
+    regs_seq_restore_discard = 1'b1;
+    step();
+    regs_seq_restore_discard = 1'b0;
+    run_req(make_req(SeqOpStart, 1, 0, restore_level, 0, 0, 4));
+
+    // Aborted after the first entry of its level change
+    send_req(make_req(SeqOpRead, 1, 0, restore_level, -5, 1, 4));
+    wait_pending();
+    stop_unit();
+    expect_true(model.pending.valid && model.pending.level == restore_level,
+                "restore not pending after the stop");
+
+    fired_log.delete();
+    log_fired = 1;
+    run_req(make_req(SeqOpStart, 2, 1, job_level, 0, 0, 4));
+    log_fired = 0;
+    expect_true(!seq_regs_restore_pending, "restore left pending");
+    foreach (fired_log[i]) begin
+      if (fired_log[i].kind == PhyDin) begin
+        if (fired_log[i].target == 2'd1) din_restore.push_back(fired_log[i]);
+        else din_start.push_back(fired_log[i]);
+      end
+    end
+    expect_true(din_restore.size() == 2 && din_start.size() == 1, $sformatf(
+                "%0d restore and %0d start DIN entries", din_restore.size(), din_start.size()));
+    foreach (din_restore[i]) begin
+      expect_true(int'(din_restore[i].arg) == restore_byte, $sformatf(
+                  "restore DIN %02h, expected %02h", din_restore[i].arg, restore_byte));
+    end
+    expect_true(
+        int'(din_start[0].arg) == job_byte, $sformatf(
+        "start template DIN %02h, expected %02h of the job level", din_start[0].arg, job_byte));
+  endtask
+
+  task automatic test_restore_encoding();
+    write_level(0, 20, 30, 2, 8, 0, 0, 'h00, -128, 127);
+    write_level(2, 20, 30, 0, 8, 0, 0, 'h00, -128, 127);
+    write_mode(0, 40, 45);
+    write_mode(1, 50, 45);
+    write_sequence(20, '{KindCmd, KindAddr, KindDinOffset, KindWaitRb, KindEnd},
+                   '{'hEF, 'h89, 0, 0, 0});
+    write_sequence(30, '{KindCmd, KindDout, KindEnd}, '{'h00, 0, 0});
+    write_sequence(40, '{KindCmd, KindEnd}, '{'hD0, 0});
+    write_sequence(45, '{KindCmd, KindDinOffset, KindEnd}, '{'hDF, 0, 0});
+    write_sequence(50, '{KindCmd, KindDinOffset, KindEnd}, '{'hDB, 0, 0});
+    restore_then_start(0, 2, 'h80, 'h00);
+    restore_then_start(2, 0, 'h00, 'h80);
+  endtask
+
   // A random vendor program with every kind
   task automatic load_random_program();
     int position;
@@ -1157,6 +1229,7 @@ module tb_seq;
     test_back_to_back();
     test_stop_at_dout();
     test_pending_restore();
+    test_restore_encoding();
     test_watchdog();
     test_random();
     test_reset_in_traffic();
