@@ -168,6 +168,7 @@ module ryg_result_writer_chk
   logic                                     aw_new;
   logic [    CountBits-1:0]                 outstanding_q;
   logic [    CountBits-1:0]                 credit_q;
+  logic [    CountBits-1:0]                 credit_new;
   logic [LenQueueDepth-1:0][AxiLenBits-1:0] len_queue_q;
   logic [   LenPtrBits-1:0]                 len_write_q;
   logic [   LenPtrBits-1:0]                 len_read_q;
@@ -179,6 +180,7 @@ module ryg_result_writer_chk
   assign w_fire = axi_wvalid && axi_wready;
   assign b_fire = axi_bvalid && axi_bready;
   assign aw_new = axi_awvalid && !aw_held_q;
+  assign credit_new = aw_new ? CountBits'(axi_awlen) + 1'b1 : '0;
   assign w_last_expected = (w_beat_q == len_queue_q[len_read_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -193,8 +195,8 @@ module ryg_result_writer_chk
     end else begin
       aw_held_q <= axi_awvalid && !axi_awready;
       outstanding_q <= outstanding_q + CountBits'(aw_fire) - CountBits'(b_fire);
-      credit_q <= credit_q + (aw_fire ? CountBits'(axi_awlen) + 1'b1 : '0) - CountBits'(w_fire);
-      if (aw_fire) begin
+      credit_q <= credit_q + credit_new - CountBits'(w_fire);
+      if (aw_new) begin
         len_queue_q[len_write_q] <= axi_awlen;
         len_write_q              <= len_write_q + 1'b1;
       end
@@ -212,17 +214,24 @@ module ryg_result_writer_chk
   a_outstanding_max :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= CountBits'(OutstandingMax));
 
+  // Beats are owed from the cycle their AW is first offered, so a W beat may
+  // come before AWREADY but never ahead of its AW
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> (credit_q != '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_wvalid |-> (credit_q + credit_new != '0));
 
   a_wlast_place :
   assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> (axi_wlast == w_last_expected));
 
-  // An AW burst is offered only with all its beats in the buffer, behind the
-  // beats still owed to accepted bursts
+  // The writer's credit holds every beat owed and not yet on W, and each of
+  // them is in the buffer, so an AW burst is offered whole
+  a_credit_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    CountBits'(buffer_credit) + CountBits'(axi_wvalid) == credit_q + credit_new);
+
   a_aw_buffered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_awvalid |-> 9'(buffer_beats) >= 9'(buffer_credit) + 9'(axi_awlen) + 9'd1);
+    axi_awvalid |-> 9'(buffer_beats) >= 9'(buffer_credit));
 
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> (outstanding_q != '0));

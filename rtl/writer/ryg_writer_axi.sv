@@ -101,7 +101,6 @@ module ryg_writer_axi
   logic         [        BeatBits-1:0] w_data_q;
   logic                                w_last_q;
   logic                                aw_load;
-  logic                                aw_fire;
   logic                                b_fire;
 
   assign beat_push.last    = buffer_beat_last;
@@ -147,7 +146,6 @@ module ryg_writer_axi
   // ---------------------------------------------------------------------------
   // Write address
   // ---------------------------------------------------------------------------
-  assign aw_fire = aw_valid_q && axi_awready;
   assign aw_load = command_valid && !stop && (!aw_valid_q || axi_awready)
                  && (outstanding_q != OutstandingBits'(OutstandingMax));
   assign command_pop = aw_load;
@@ -178,7 +176,9 @@ module ryg_writer_axi
   // ---------------------------------------------------------------------------
   // Write data
   // ---------------------------------------------------------------------------
-  // W beats leave the buffer only against the beats of accepted AW bursts.
+  // The credit takes a burst's beats when its AW is loaded, so W does not wait
+  // for AWREADY, which a slave may hold until it has seen the data. W never
+  // runs past the burst on AW, whose AWVALID holds until it is accepted.
   assign beat_pop = beat_head_valid && (w_credit_q != '0) && (!w_valid_q || axi_wready);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -188,8 +188,8 @@ module ryg_writer_axi
       w_data_q   <= '0;
       w_last_q   <= 1'b0;
     end else begin
-      if (aw_fire || beat_pop) begin
-        w_credit_q <= w_credit_q + (aw_fire ? CreditBits'(aw_len_q) + 1'b1 : '0)
+      if (aw_load || beat_pop) begin
+        w_credit_q <= w_credit_q + (aw_load ? CreditBits'(command_head.len) + 1'b1 : '0)
                     - CreditBits'(beat_pop);
       end
 

@@ -50,7 +50,8 @@ module ryg_writer_axi_formal
     output logic cmpl_seen,
     output logic aborted_cmpl_seen,
     output logic tracked_done,
-    output logic buffer_full
+    output logic buffer_full,
+    output logic w_early_seen
 );
 
   // ---------------------------------------------------------------------------
@@ -310,14 +311,18 @@ module ryg_writer_axi_formal
   // AXI4 slave model
   // ---------------------------------------------------------------------------
   // A response may come once a burst has both its AW and its last W beat.
-  // Each accepted AW enters a queue of lengths, and W beats are counted
-  // against its head.
+  // A burst owes its W beats from the first cycle its AW is offered, which may
+  // be before AWREADY. Each such AW enters a queue of lengths, and W beats are
+  // counted against its head.
   logic                                     aw_fire;
+  logic                                     aw_new;
+  logic                                     aw_held_q;
   logic                                     w_fire;
   logic                                     b_fire;
   logic [    CountBits-1:0]                 aw_open_q;
   logic [    CountBits-1:0]                 b_due_q;
   logic [    CountBits-1:0]                 w_owed_q;
+  logic [    CountBits-1:0]                 w_owed;
   logic [LenQueueDepth-1:0][AxiLenBits-1:0] len_queue_q;
   logic [   LenPtrBits-1:0]                 len_read_q;
   logic [   LenPtrBits-1:0]                 len_write_q;
@@ -325,6 +330,8 @@ module ryg_writer_axi_formal
   logic                                     w_last_expected;
 
   assign aw_fire = axi_awvalid && awready;
+  assign aw_new = axi_awvalid && !aw_held_q;
+  assign w_owed = w_owed_q + (aw_new ? CountBits'(axi_awlen) + 1'b1 : '0);
   assign w_fire = axi_wvalid && wready;
   assign axi_bvalid = b_request && (b_due_q != '0) && (aw_open_q != '0);
   assign b_fire = axi_bvalid && axi_bready;
@@ -332,6 +339,7 @@ module ryg_writer_axi_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      aw_held_q   <= 1'b0;
       aw_open_q   <= '0;
       b_due_q     <= '0;
       w_owed_q    <= '0;
@@ -340,10 +348,11 @@ module ryg_writer_axi_formal
       len_write_q <= '0;
       w_beat_q    <= '0;
     end else begin
+      aw_held_q <= axi_awvalid && !awready;
       aw_open_q <= aw_open_q + CountBits'(aw_fire) - CountBits'(b_fire);
       b_due_q   <= b_due_q + CountBits'(w_fire && axi_wlast) - CountBits'(b_fire);
-      w_owed_q  <= w_owed_q + (aw_fire ? CountBits'(axi_awlen) + 1'b1 : '0) - CountBits'(w_fire);
-      if (aw_fire) begin
+      w_owed_q  <= w_owed - CountBits'(w_fire);
+      if (aw_new) begin
         len_queue_q[len_write_q] <= axi_awlen;
         len_write_q              <= len_write_q + 1'b1;
       end
@@ -361,8 +370,8 @@ module ryg_writer_axi_formal
   // ---------------------------------------------------------------------------
   // Tracked burst
   // ---------------------------------------------------------------------------
-  // One burst, chosen freely as its AW is accepted, is followed with the W
-  // beats still owed ahead of it. Once they are sent, its own beats must end
+  // One burst, chosen freely as its AW is first offered, is followed with the
+  // W beats still owed ahead of it. Once they are sent, its own beats must end
   // with WLAST exactly at its AWLEN.
   logic                 tracking_q;
   logic [CountBits-1:0] track_ahead_q;
@@ -371,7 +380,7 @@ module ryg_writer_axi_formal
   logic                 track_start;
   logic                 track_beat;
 
-  assign track_start  = track_request && aw_fire && !tracking_q;
+  assign track_start  = track_request && aw_new && !tracking_q;
   assign track_beat   = tracking_q && (track_ahead_q == '0) && w_fire;
   assign tracked_done = track_beat && (track_sent_q == track_len_q);
 
@@ -441,12 +450,26 @@ module ryg_writer_axi_formal
   assign aborted_cmpl_seen = cmpl_valid && (cmpl.status == StatusAborted);
   assign buffer_full       = !buffer_beat_ready;
 
+  // A W beat taken while every accepted burst has all its beats is early
+  logic signed [CountBits-1:0] aw_unfinished_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_unfinished_q <= '0;
+    end else begin
+      aw_unfinished_q <= aw_unfinished_q + CountBits'(aw_fire) - CountBits'(w_fire && axi_wlast);
+    end
+  end
+
+  assign w_early_seen = w_fire && (aw_unfinished_q <= 0);
+
   // ---------------------------------------------------------------------------
   // Internal state used by the properties and the inductive lemmas
   // ---------------------------------------------------------------------------
   // Beats in the buffer are placed by their position from its head: first
-  // the beats owed to accepted bursts, then the burst on AW, the queued
-  // commands in order and the burst the arbiter is filling.
+  // the beats owed to the burst on AW and the accepted bursts, with the last
+  // of the burst on AW at the end, then the queued commands in order and the
+  // burst the arbiter is filling.
   logic                                          aborting_q;
   logic                                          aw_valid_q;
   logic [         LenBits-1:0]                   aw_len_q;
@@ -539,14 +562,14 @@ module ryg_writer_axi_formal
                                                  : '0;
   assign track_start_pos = (track_ahead_q == '0) ? '0 : track_ahead_q - CountBits'(w_valid_q);
   assign track_end = track_start_pos + CountBits'(track_len_q) - track_popped;
-  assign aw_end = w_credit + CountBits'(aw_len_q);
+  assign aw_end = w_credit - 1'b1;
   assign track_buffered = tracking_q && (track_popped <= CountBits'(track_len_q));
 
   always_comb begin
     logic [     CountBits-1:0] placed;
     logic [CommandPtrBits-1:0] entry;
 
-    placed = w_credit + (aw_valid_q ? CountBits'(aw_len_q) + 1'b1 : '0);
+    placed = w_credit;
     for (int unsigned queued = 0; queued < CommandDepth; queued++) begin
       entry                  = command_read_ptr + CommandPtrBits'(queued);
       command_queued[queued] = (queued < command_count);
@@ -568,8 +591,10 @@ module ryg_writer_axi_formal
       position = CountBits'(BufferPtrBits'(BufferPtrBits'(slot) - buffer_read_ptr));
       last_known[slot] = (track_buffered && (position >= track_start_pos) && (position <= track_end))
                        || ((position >= w_credit) && (position < beats_placed));
+      last_known[slot] = last_known[slot]
+                       || (aw_valid_q && (w_credit != '0) && (position == aw_end));
       last_expected[slot] = (track_buffered && (position == track_end))
-                          || (aw_valid_q && (position == aw_end));
+                          || (aw_valid_q && (w_credit != '0) && (position == aw_end));
       for (int unsigned queued = 0; queued < CommandDepth; queued++) begin
         if (command_queued[queued] && (position == command_end[queued])) begin
           last_expected[slot] = 1'b1;
@@ -647,12 +672,11 @@ module ryg_writer_axi_formal
 `ifdef WRITER_BUFFER
       // Bursts whole in the buffer
       p_aw_buffered :
-      assert (!axi_awvalid ||
-          (CountBits'(buffer_count) >= w_credit + CountBits'(axi_awlen) + 1'b1));
+      assert (!axi_awvalid || (CountBits'(buffer_count) + CountBits'(w_valid_q) >= w_owed));
 `endif
 `ifdef WRITER_OWED
       // Beats owed and responses outstanding
-      p_w_owed : assert (!axi_wvalid || (w_owed_q != '0));
+      p_w_owed : assert (!axi_wvalid || (w_owed != '0));
       p_outstanding : assert (aw_open_q <= CountBits'(OutstandingMax));
 `endif
 `ifdef WRITER_LAST
@@ -708,7 +732,7 @@ module ryg_writer_axi_formal
       l_outstanding : assert (outstanding == aw_open_q + CountBits'(aw_valid_q));
       l_open_bound : assert (aw_open_q <= outstanding);
       l_outstanding_max : assert (outstanding <= CountBits'(OutstandingMax));
-      l_owed : assert (w_owed_q == w_credit + CountBits'(w_valid_q));
+      l_owed : assert (w_owed == w_credit + CountBits'(w_valid_q));
 `endif
 `ifdef LEMMA_BUFFER
       // Inductive lemmas, buffer count

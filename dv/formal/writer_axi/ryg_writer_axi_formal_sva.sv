@@ -19,6 +19,7 @@ module ryg_writer_axi_formal_sva
     input logic                   w_last_expected,
     input logic [            7:0] aw_open_q,
     input logic [            7:0] w_owed_q,
+    input logic [            7:0] w_owed,
     input logic [           12:0] aw_last_byte,
 
     // Tracked burst
@@ -86,10 +87,10 @@ module ryg_writer_axi_formal_sva
   // ---------------------------------------------------------------------------
   p_aw_buffered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_awvalid |-> 8'(buffer_count) >= w_credit + 8'(axi_awlen) + 8'd1);
+    axi_awvalid |-> 8'(buffer_count) + 8'(w_valid_q) >= w_owed);
 
   p_w_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> w_owed_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> w_owed != '0);
 
   p_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) aw_open_q <= 8'(OutstandingMax));
@@ -126,7 +127,7 @@ module ryg_writer_axi_formal_sva
     (outstanding == aw_open_q + 8'(aw_valid_q)) && (outstanding <= 8'(OutstandingMax)));
 
   l_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) w_owed_q == w_credit + 8'(w_valid_q));
+  assert property (@(posedge clk) disable iff (!rst_n) w_owed == w_credit + 8'(w_valid_q));
 
   l_buffer_fifo :
   assert property (@(posedge clk) disable iff (!rst_n)

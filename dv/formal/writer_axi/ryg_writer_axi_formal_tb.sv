@@ -38,6 +38,7 @@ module ryg_writer_axi_formal_tb
   logic                                          aborted_cmpl_seen;
   logic                                          tracked_done;
   logic                                          buffer_full;
+  logic                                          w_early_seen;
 
   ryg_writer_axi_formal u_formal (
       .clk                (clk),
@@ -65,7 +66,8 @@ module ryg_writer_axi_formal_tb
       .cmpl_seen          (cmpl_seen),
       .aborted_cmpl_seen  (aborted_cmpl_seen),
       .tracked_done       (tracked_done),
-      .buffer_full        (buffer_full)
+      .buffer_full        (buffer_full),
+      .w_early_seen       (w_early_seen)
   );
 
   // ---------------------------------------------------------------------------
@@ -80,8 +82,10 @@ module ryg_writer_axi_formal_tb
   // Stimulus
   // ---------------------------------------------------------------------------
   // Rates change every 512 cycles, so that the buffer fills and drains and
-  // aborts meet every phase of a job. Inputs change on the falling edge.
+  // aborts meet every phase of a job. A slow AW channel in half the phases
+  // lets W run ahead of AWREADY. Inputs change on the falling edge.
   int unsigned slave_percent;
+  int unsigned aw_percent;
   int unsigned segment_percent;
   int unsigned end_percent;
   int unsigned abort_per_mille;
@@ -90,6 +94,7 @@ module ryg_writer_axi_formal_tb
   int unsigned completions = 0;
   int unsigned aborted = 0;
   int unsigned full_cycles = 0;
+  int unsigned early_beats = 0;
   int unsigned resets = 0;
 
   function automatic logic chance(int unsigned percent);
@@ -139,6 +144,7 @@ module ryg_writer_axi_formal_tb
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       if ((cycle % 512) == 0) begin
         slave_percent   = 10 + $urandom_range(90);
+        aw_percent      = chance(50) ? slave_percent : 5 + $urandom_range(30);
         segment_percent = $urandom_range(30);
         end_percent     = $urandom_range(5);
         abort_per_mille = $urandom_range(8);
@@ -166,7 +172,7 @@ module ryg_writer_axi_formal_tb
       hist_ready                = chance(70);
       hist_data_request         = chance(60);
       hist_data                 = bin_pair_t'($urandom());
-      awready                   = chance(slave_percent);
+      awready                   = chance(aw_percent);
       wready                    = chance(slave_percent);
       b_request                 = chance(slave_percent);
       bresp                     = ($urandom_range(49) == 0) ? 2'b10 : 2'b00;
@@ -175,10 +181,10 @@ module ryg_writer_axi_formal_tb
 
     $write("ryg_writer_axi_formal_tb: %0d cycles, %0d bursts, %0d tracked, ", Cycles, bursts,
            tracked_bursts);
-    $display("%0d completions, %0d ABORTED, %0d full, %0d resets", completions, aborted,
-             full_cycles, resets);
+    $display("%0d completions, %0d ABORTED, %0d full, %0d W beats before their AW, %0d resets",
+             completions, aborted, full_cycles, early_beats, resets);
     if ((bursts < 5000) || (tracked_bursts < 1000) || (completions < 200) || (aborted < 20) ||
-        (full_cycles < 1000)) begin
+        (full_cycles < 1000) || (early_beats < 1000)) begin
       $fatal(1, "ryg_writer_axi_formal_tb: stimulus too weak");
     end
     $display("PASS %m");
@@ -195,6 +201,7 @@ module ryg_writer_axi_formal_tb
       completions    <= completions + int'(cmpl_seen);
       aborted        <= aborted + int'(aborted_cmpl_seen);
       full_cycles    <= full_cycles + int'(buffer_full);
+      early_beats    <= early_beats + int'(w_early_seen);
     end
   end
 

@@ -203,7 +203,20 @@ module tb_writer;
     logic [1:0]      resp;
   } response_t;
 
+  typedef struct {
+    logic [63:0] data;
+    bit          last;
+  } w_beat_t;
+
+  typedef enum {
+    SlaveFree,
+    SlaveAwAfterW,
+    SlaveAwAfterWlast,
+    SlaveWAfterAw
+  } slave_order_e;
+
   burst_t                 w_queue                [$];
+  w_beat_t                w_early                [$];
   response_t              b_queue                [$];
   logic            [63:0] memory                 [longint unsigned];
   int unsigned            memory_writes          [longint unsigned];
@@ -222,13 +235,60 @@ module tb_writer;
   int unsigned            aw_fires = 0;
   longint unsigned        first_w_cycle = 0;
   longint unsigned        last_b_due = 0;
+  slave_order_e           slave_order = SlaveFree;
+  int unsigned            early_beats = 0;
 
-  always @(posedge clk or negedge rst_n) begin : axi_slave
+  // A beat applied to the oldest accepted burst that still owes beats
+  task automatic take_beat(input logic [63:0] data, input bit last);
     longint unsigned addr;
     longint unsigned due;
-    burst_t          burst;
+    addr = w_queue[0].addr + 8 * longint'(w_beat);
+    memory[addr] = data;
+    if (memory_writes.exists(addr)) begin
+      memory_writes[addr] = memory_writes[addr] + 1;
+    end else begin
+      memory_writes[addr] = 1;
+    end
+    if (last != (w_beat == w_queue[0].len)) begin
+      $fatal(1, "wlast %0b on beat %0d of a %0d-beat burst", last, w_beat, w_queue[0].len + 1);
+    end
+    if (w_beat == w_queue[0].len) begin
+      due = cycle + longint'(random_range(b_delay_min, b_delay_max));
+      if (due < last_b_due) begin
+        due = last_b_due;
+      end
+      last_b_due = due;
+      if (w_queue[0].error) begin
+        b_queue.push_back('{due: due, resp: decerr_next ? 2'b11 : 2'b10});
+        decerr_next = !decerr_next;
+      end else begin
+        b_queue.push_back('{due: due, resp: 2'b00});
+      end
+      void'(w_queue.pop_front());
+      w_beat = 0;
+    end else begin
+      w_beat = w_beat + 1;
+    end
+  endtask
+
+  function automatic bit early_burst_whole();
+    foreach (w_early[index]) begin
+      if (w_early[index].last) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin : axi_slave
+    burst_t burst;
+    bit     w_fired;
+    bit     aw_fired;
+    bit     aw_allowed;
+    bit     w_allowed;
     if (!rst_n) begin
       w_queue.delete();
+      w_early.delete();
       b_queue.delete();
       slave_outstanding = 0;
       w_beat = 0;
@@ -239,24 +299,13 @@ module tb_writer;
       axi_bresp   <= 2'b00;
       axi_bid     <= '0;
     end else begin
-      // Data first, so a beat in the cycle of its own AW finds no burst
-      if (axi_wvalid && axi_wready) begin
-        if (w_queue.size() == 0) begin
-          $fatal(1, "W beat presented before its AW was accepted");
-        end
+      // Data first. A beat that finds no accepted burst owing beats, its own AW
+      // in the same cycle included, is held until that AW is taken below.
+      w_fired  = axi_wvalid && axi_wready;
+      aw_fired = axi_awvalid && axi_awready;
+      if (w_fired) begin
         if (axi_wstrb != 8'hFF) begin
           $fatal(1, "wstrb %h is not all ones", axi_wstrb);
-        end
-        addr = w_queue[0].addr + 8 * longint'(w_beat);
-        memory[addr] = axi_wdata;
-        if (memory_writes.exists(addr)) begin
-          memory_writes[addr] = memory_writes[addr] + 1;
-        end else begin
-          memory_writes[addr] = 1;
-        end
-        if (axi_wlast != (w_beat == w_queue[0].len)) begin
-          $fatal(1, "wlast %0b on beat %0d of a %0d-beat burst", axi_wlast, w_beat,
-                 w_queue[0].len + 1);
         end
         if (w_fires == 0) begin
           first_w_cycle = cycle;
@@ -265,27 +314,16 @@ module tb_writer;
         if (w_fires == DumpBeats) begin
           dump_last_cycle = cycle;
         end
-        if (w_beat == w_queue[0].len) begin
-          due = cycle + longint'(random_range(b_delay_min, b_delay_max));
-          if (due < last_b_due) begin
-            due = last_b_due;
-          end
-          last_b_due = due;
-          if (w_queue[0].error) begin
-            b_queue.push_back('{due: due, resp: decerr_next ? 2'b11 : 2'b10});
-            decerr_next = !decerr_next;
-          end else begin
-            b_queue.push_back('{due: due, resp: 2'b00});
-          end
-          void'(w_queue.pop_front());
-          w_beat = 0;
+        if (w_queue.size() == 0) begin
+          w_early.push_back('{data: axi_wdata, last: axi_wlast});
+          early_beats = early_beats + 1;
         end else begin
-          w_beat = w_beat + 1;
+          take_beat(axi_wdata, axi_wlast);
         end
       end
 
       // Address
-      if (axi_awvalid && axi_awready) begin
+      if (aw_fired) begin
         if ((axi_awlen > 15) || (axi_awsize != 3'd3) || (axi_awburst != 2'b01)
             || (axi_awcache != 4'b0011) || (axi_awprot != 3'd0) || (axi_awid != '0)) begin
           $fatal(1, "AW fields len %0d size %0d burst %0d cache %h prot %0d id %0d", axi_awlen,
@@ -307,6 +345,10 @@ module tb_writer;
                     && (burst.addr + 8 * longint'(burst.len) >= error_low);
         w_queue.push_back(burst);
         aw_fires = aw_fires + 1;
+        while ((w_early.size() != 0) && (w_queue.size() != 0)) begin
+          take_beat(w_early[0].data, w_early[0].last);
+          void'(w_early.pop_front());
+        end
       end
 
       // Responses in order, each held until taken
@@ -326,8 +368,20 @@ module tb_writer;
         end
       end
 
-      axi_awready <= random_percent(aw_ready_percent);
-      axi_wready  <= random_percent(w_ready_percent);
+      // Ready of an ordered slave. The W beat on the bus belongs to the burst
+      // on AW when no accepted burst still owes beats.
+      aw_allowed = 1'b1;
+      w_allowed  = 1'b1;
+      case (slave_order)
+        SlaveAwAfterW: begin
+          aw_allowed = (w_early.size() != 0) || (axi_wvalid && !w_fired && (w_queue.size() == 0));
+        end
+        SlaveAwAfterWlast: aw_allowed = early_burst_whole();
+        SlaveWAfterAw: w_allowed = (w_queue.size() != 0) || (axi_awvalid && !aw_fired);
+        default: ;
+      endcase
+      axi_awready <= aw_allowed && random_percent(aw_ready_percent);
+      axi_wready  <= w_allowed && random_percent(w_ready_percent);
     end
   end
 
@@ -468,6 +522,9 @@ module tb_writer;
       if ((slave_outstanding != 0) || axi_bvalid || axi_awvalid || axi_wvalid
           || (b_queue.size() != 0) || (w_queue.size() != 0)) begin
         $fatal(1, "completion before the last write response");
+      end
+      if (w_early.size() != 0) begin
+        $fatal(1, "completion with %0d W beats that never had their AW", w_early.size());
       end
       completions.push_back(wr_queue_cmpl);
       releases_at_completion = releases;
@@ -653,7 +710,8 @@ module tb_writer;
   typedef enum {
     AbortOnBeats,
     AbortOnAwTaken,
-    AbortOnAwWaiting
+    AbortOnAwWaiting,
+    AbortOnWEarly
   } abort_mode_e;
 
   typedef struct {
@@ -675,6 +733,7 @@ module tb_writer;
     longint unsigned error_high;
     int unsigned     aw_ready_percent;
     int unsigned     w_ready_percent;
+    slave_order_e    slave_order;
     int unsigned     b_delay_min;
     int unsigned     b_delay_max;
     int unsigned     hist_ready_percent;
@@ -711,6 +770,7 @@ module tb_writer;
     cfg.error_high = 0;
     cfg.aw_ready_percent = 70;
     cfg.w_ready_percent = 70;
+    cfg.slave_order = SlaveFree;
     cfg.b_delay_min = 1;
     cfg.b_delay_max = 10;
     cfg.hist_ready_percent = 70;
@@ -763,6 +823,7 @@ module tb_writer;
     hist_reads = 0;
     w_fires = 0;
     aw_fires = 0;
+    early_beats = 0;
     job_done = 1'b0;
 
     // The queue takes the next job at least one cycle after a completion
@@ -819,6 +880,7 @@ module tb_writer;
   // AwTaken meets an accepted AW, so the next buffered burst would load in the
   // abort cycle. AwWaiting meets an AW still waiting with every earlier burst's
   // data sent, so the buffer holds nothing but that burst and later ones.
+  // WEarly meets an AW still waiting after some of its W beats were taken.
   task automatic abort_after(input int beats, input abort_mode_e mode);
     while ((w_fires < beats) && !job_done) step();
     @(negedge clk);
@@ -827,6 +889,10 @@ module tb_writer;
     end
     while (!job_done && (mode == AbortOnAwWaiting)
            && !(axi_awvalid && !axi_awready && !axi_wvalid && (w_queue.size() == 0))) begin
+      @(negedge clk);
+    end
+    while (!job_done && (mode == AbortOnWEarly)
+           && !(axi_awvalid && !axi_awready && (w_early.size() != 0))) begin
       @(negedge clk);
     end
     if (!job_done && !wr_queue_cmpl_valid) begin
@@ -941,8 +1007,9 @@ module tb_writer;
     end
     $display("%s: pages %0d, reads %0d, records %0b, window %0b, dump %0b, llr %0b", cfg.name,
              cfg.pages, cfg.reads, cfg.records, cfg.window, cfg.hist_dump, cfg.llr);
-    $display("%s: %0d beats in %0d bursts, %0d error responses, abort %0b, status %0d", cfg.name,
-             w_fires, aw_fires, error_responses, abort_seen, seen.status);
+    $display("%s: %0d beats in %0d bursts, %0d before their AW, %0d error responses", cfg.name,
+             w_fires, aw_fires, early_beats, error_responses);
+    $display("%s: abort %0b, status %0d", cfg.name, abort_seen, seen.status);
     job_tag = job_tag + 1;
   endtask
 
@@ -951,6 +1018,7 @@ module tb_writer;
     longint unsigned dump_cycles;
     aw_ready_percent = cfg.aw_ready_percent;
     w_ready_percent = cfg.w_ready_percent;
+    slave_order = cfg.slave_order;
     b_delay_min = cfg.b_delay_min;
     b_delay_max = cfg.b_delay_max;
     hist_ready_percent = cfg.hist_ready_percent;
@@ -1210,6 +1278,42 @@ module tb_writer;
     cfg.w_ready_percent = 5;
     cfg.hist_ready_percent = 100;
     cfg.hist_latency_max = 1;
+    jobs.push_back(cfg);
+
+    // Slaves that order AW against W, each a legal AXI4 slave
+    cfg = default_cfg("aw after wvalid", 64'h0000_F000_0FC0);
+    cfg.pages = 2;
+    cfg.reads = 4;
+    cfg.records = 1'b1;
+    cfg.window = 1'b1;
+    cfg.hist_dump = 1'b1;
+    cfg.llr = 1'b1;
+    cfg.llr_valid = 1'b1;
+    cfg.slave_order = SlaveAwAfterW;
+    jobs.push_back(cfg);
+    cfg = default_cfg("aw after wlast", 64'h0000_F100_0F80);
+    cfg.records = 1'b1;
+    cfg.window = 1'b1;
+    cfg.hist_dump = 1'b1;
+    cfg.slave_order = SlaveAwAfterWlast;
+    cfg.aw_ready_percent = 100;
+    jobs.push_back(cfg);
+    cfg = default_cfg("w after awvalid", 64'h0000_F200_0FC0);
+    cfg.pages = 2;
+    cfg.records = 1'b1;
+    cfg.window = 1'b1;
+    cfg.hist_dump = 1'b1;
+    cfg.slave_order = SlaveWAfterAw;
+    jobs.push_back(cfg);
+
+    // Abort while an AW waits for the beats it has seen, which must still complete
+    cfg = default_cfg("abort with W ahead of AW", 64'h0000_F300_0000);
+    cfg.window = 1'b1;
+    cfg.hist_dump = 1'b1;
+    cfg.abort_after_beats = 100;
+    cfg.abort_mode = AbortOnWEarly;
+    cfg.slave_order = SlaveAwAfterW;
+    cfg.aw_ready_percent = 20;
     jobs.push_back(cfg);
   endtask
 
