@@ -17,6 +17,7 @@ module ryg_sweep_ctrl_chk
     input logic                              seq_sweep_req_ready,
     input logic         [LevelEntryBits-1:0] sweep_seq_level_select,
     input logic                              sweep_unit_stop,
+    input logic                              sweep_seq_stop,
     input logic                              dlt_sweep_idle,
     input logic                              dlt_sweep_read_done,
     input logic                              sweep_hist_acquire,
@@ -219,6 +220,11 @@ module ryg_sweep_ctrl_chk
   // ---------------------------------------------------------------------------
   a_stop_once :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_unit_stop |-> !stop_seen_q);
+
+  // A flush request serves every stop and abort up to its flush cycle, so the
+  // next request comes three cycles later at the earliest
+  a_flush_request_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_seq_stop |=> !sweep_seq_stop [* 2]);
 
   a_quiet_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -718,18 +718,22 @@ module ryg_sweep_ctrl
   // ---------------------------------------------------------------------------
   // Flush after an abort
   // ---------------------------------------------------------------------------
-  // A stop already on its way to the sequencer gives the abort's flush
+  // A stop on its way to the sequencer, or in its flush cycle, gives the
+  // abort's flush
   logic abort_flush;
   logic abort_flush_q;
+  logic flush_cycle_q;
 
   assign abort_flush = regs_engine_abort && queue_sweep_job_live && !stop_now && !stop_q &&
-                       !abort_flush_q;
+                       !abort_flush_q && !flush_cycle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_flush_q <= 1'b0;
+      flush_cycle_q <= 1'b0;
     end else begin
       abort_flush_q <= abort_flush;
+      flush_cycle_q <= sweep_seq_stop;
     end
   end
 

@@ -62,6 +62,7 @@ module tb_sweep;
   // Device under test
   // ---------------------------------------------------------------------------
   logic                              regs_engine_abort;
+  logic                              queue_sweep_job_live;
   logic                              queue_sweep_job_valid;
   desc_t                             queue_sweep_job;
   logic                              sweep_queue_job_ready;
@@ -112,7 +113,7 @@ module tb_sweep;
       .queue_sweep_job          (queue_sweep_job),
       .sweep_queue_job_ready    (sweep_queue_job_ready),
       .sweep_queue_halt         (sweep_queue_halt),
-      .queue_sweep_job_live     (job_offer),
+      .queue_sweep_job_live     (queue_sweep_job_live),
       .sweep_seq_req_valid      (sweep_seq_req_valid),
       .sweep_seq_req            (sweep_seq_req),
       .seq_sweep_req_ready      (seq_sweep_req_ready),
@@ -172,6 +173,7 @@ module tb_sweep;
   int           error_at;
   abort_kind_e  abort_kind;
   int           abort_at;
+  int           abort_after_stop;
   bit           check_back_to_back;
   int           reset_after_reads;
 
@@ -429,6 +431,22 @@ module tb_sweep;
       job_offer = 1'b0;
     end
   end
+
+  // The job stays live for an abort from its offer until its job end is taken,
+  // which stands in for the completion that the writer posts
+  logic job_held_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_held_r <= 1'b0;
+    end else if (sweep_wr_job_valid && wr_sweep_job_ready) begin
+      job_held_r <= 1'b0;
+    end else if (queue_sweep_job_valid) begin
+      job_held_r <= 1'b1;
+    end
+  end
+
+  assign queue_sweep_job_live = job_offer || queue_sweep_job_valid || job_held_r;
 
   assign queue_sweep_job = job_desc;
 
@@ -780,13 +798,36 @@ module tb_sweep;
   // ---------------------------------------------------------------------------
   // Abort generator
   // ---------------------------------------------------------------------------
+  // A further abort a set number of cycles after the first flush request
+  logic late_abort_r;
+  bit   late_abort_armed;
+  int   late_abort_timer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_abort_r <= 1'b0;
+      late_abort_timer = 0;
+    end else begin
+      late_abort_r <= 1'b0;
+      if (late_abort_armed && sweep_seq_stop && (abort_after_stop > 0)) begin
+        late_abort_armed = 1'b0;
+        late_abort_timer = abort_after_stop;
+      end
+      if (late_abort_timer > 0) begin
+        late_abort_timer--;
+        if (late_abort_timer == 0) late_abort_r <= 1'b1;
+      end
+    end
+  end
+
   logic abort_r;
   bit   abort_fired;
   int   abort_timer;
   int   abort_reads;
 
-  assign regs_engine_abort = abort_r || ((abort_kind == AbortAtTake) && !abort_fired &&
-                                          queue_sweep_job_valid && sweep_queue_job_ready);
+  assign regs_engine_abort = abort_r || late_abort_r ||
+      ((abort_kind == AbortAtTake) && !abort_fired && queue_sweep_job_valid &&
+       sweep_queue_job_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -848,11 +889,41 @@ module tb_sweep;
   int       abort_latency;
   int       abort_latency_max;
 
+  // Flush requests. The first abort or error of a job, and every abort of a
+  // live job after that, asks for a flush request in the next cycle and a
+  // flush cycle after it, unless a flush already requested is still due.
+  int       flush_due_cycle;
+  int       flush_expected      [$];
+  int       flush_requests;
+  bit       job_stop_seen;
+  bit       stop_event;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sb_cycle = 0;
+      flush_due_cycle = -8;
+      flush_expected.delete();
     end else begin
       sb_cycle++;
+
+      stop_event = (regs_engine_abort && queue_sweep_job_live) ||
+          (!job_stop_seen && (seq_sweep_timeout || seq_sweep_restore_timeout ||
+                              dlt_sweep_length_error || fetch_sweep_error));
+      if (stop_event) begin
+        job_stop_seen = 1'b1;
+        if (sb_cycle > flush_due_cycle) begin
+          flush_expected.push_back(sb_cycle + 1);
+          flush_due_cycle = sb_cycle + 2;
+        end
+      end
+      if (sweep_seq_stop) begin
+        flush_requests++;
+        if ((flush_expected.size() == 0) || (flush_expected[0] != sb_cycle)) begin
+          $fatal(1, "flush request in cycle %0d, expected %s", sb_cycle,
+                 (flush_expected.size() == 0) ? "none" : $sformatf("%0d", flush_expected[0]));
+        end
+        void'(flush_expected.pop_front());
+      end
 
       if (sweep_seq_req_valid && seq_sweep_req_ready) begin
         if (stopped) $fatal(1, "sequencer request after the stop");
@@ -931,6 +1002,9 @@ module tb_sweep;
     job_end_seen      = 1'b0;
     abort_cycle       = -1;
     aborted_seen      = 1'b0;
+    job_stop_seen     = 1'b0;
+    flush_requests    = 0;
+    late_abort_armed  = 1'b1;
     seq_reads         = 0;
     dlt_dones         = 0;
     dlt_reads_started = 0;
@@ -981,6 +1055,7 @@ module tb_sweep;
     int           error_at;
     abort_kind_e  abort_kind;
     int           abort_at;
+    int           late_abort;
     bit           back_to_back;
     int           reset_reads;
   } job_case_t;
@@ -1009,6 +1084,7 @@ module tb_sweep;
     c.error_at     = error_at;
     c.abort_kind   = abort_kind;
     c.abort_at     = abort_at;
+    c.late_abort   = abort_after_stop;
     c.back_to_back = check_back_to_back;
     c.reset_reads  = reset_after_reads;
     cases.push_back(c);
@@ -1031,6 +1107,7 @@ module tb_sweep;
     error_at           = c.error_at;
     abort_kind         = c.abort_kind;
     abort_at           = c.abort_at;
+    abort_after_stop   = c.late_abort;
     check_back_to_back = c.back_to_back;
     reset_after_reads  = c.reset_reads;
   endfunction
@@ -1067,6 +1144,7 @@ module tb_sweep;
     error_at           = 0;
     abort_kind         = AbortNone;
     abort_at           = 0;
+    abort_after_stop   = 0;
     check_back_to_back = 1'b0;
     reset_after_reads  = 0;
   endfunction
@@ -1134,6 +1212,9 @@ module tb_sweep;
     abort_fired       = 1'b0;
     abort_reads       = 0;
     aborted_seen      = 1'b0;
+    job_stop_seen     = 1'b0;
+    flush_requests    = 0;
+    late_abort_armed  = 1'b1;
     seq_reads         = 0;
     dlt_dones         = 0;
     dlt_reads_started = 0;
@@ -1157,6 +1238,9 @@ module tb_sweep;
     end
     if (job_end_got.result_base != d.result_base) $fatal(1, "%s: result_base", name);
     if (halts != int'(exp_halt)) $fatal(1, "%s: %0d halt pulses", name, halts);
+    if (flush_expected.size() != 0) begin
+      $fatal(1, "%s: no flush request in cycle %0d", name, flush_expected[0]);
+    end
 
     histogram = !is_bisect(d);
 
@@ -1218,8 +1302,8 @@ module tb_sweep;
           (job_end_got.bisect_level != exp_level))
         $fatal(1, "%s: job end fields after an error", name);
     end
-    $display("ok %s: status=%0d reads=%0d pages=%0d", name, job_end_got.status,
-             job_end_got.reads_done, job_end_got.pages_done);
+    $display("ok %s: status=%0d reads=%0d pages=%0d flushes=%0d", name, job_end_got.status,
+             job_end_got.reads_done, job_end_got.pages_done, flush_requests);
   endtask
 
   `include "tb_sweep_tests.svh"
@@ -1245,6 +1329,7 @@ module tb_sweep;
     test_aborts();
     test_reset();
     test_random();
+    test_abort_meetings();
     set_defaults();
 
     foreach (cases[i]) begin

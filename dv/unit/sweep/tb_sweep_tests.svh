@@ -696,3 +696,46 @@ function automatic void test_random();
   end
   set_defaults();
 endfunction
+
+// -----------------------------------------------------------------------------
+// A further abort around the flush of an earlier stop
+// -----------------------------------------------------------------------------
+// The abort is written so that it takes effect the given number of cycles
+// after the first flush request. The flush cycle is the cycle after that
+// request, so 1 meets the flush cycle and serves the abort by that flush,
+// while 2 finds the job live after it and asks for a flush of its own.
+function automatic void test_abort_meetings();
+  desc_t d;
+
+  d                  = base_desc();
+  d.page_count       = 16'd3;
+  d.capture.classify = 1'b1;
+
+  abort_kind         = AbortAtRead;
+  abort_at           = 7;
+  for (int cycles = 1; cycles <= 3; cycles++) begin
+    abort_after_stop = cycles;
+    add_case($sformatf("abort %0d cycles after the flush request of an abort", cycles), d,
+             StatusAborted);
+  end
+  set_defaults();
+
+  d.capture.classify = 1'b1;
+  error_kind         = ErrTimeout;
+  error_at           = 5;
+  for (int cycles = 1; cycles <= 2; cycles++) begin
+    abort_after_stop = cycles;
+    add_case($sformatf("abort %0d cycles after the flush request of a timeout", cycles), d,
+             StatusAborted);
+  end
+
+  error_kind = ErrLength;
+  error_at   = 4;
+  abort_after_stop = 1;
+  add_case("abort in the flush cycle of a length error", d, StatusAborted);
+
+  error_kind = ErrFetch;
+  error_at   = 2;
+  add_case("abort in the flush cycle of a map read error", d, StatusAborted);
+  set_defaults();
+endfunction
