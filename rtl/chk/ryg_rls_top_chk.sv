@@ -30,16 +30,37 @@ module ryg_rls_top_chk (
   // ---------------------------------------------------------------------------
   // One flush per abort
   // ---------------------------------------------------------------------------
+  // A flush already due serves the abort in its own cycle or the next, and its
+  // own flush comes two cycles after it. A later abort that still finds a job
+  // active or queued after that flush gets a flush of its own.
+  logic abort_unserved_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      abort_unserved_q <= 1'b0;
+    end else if (phy_flush) begin
+      abort_unserved_q <= 1'b0;
+    end else if (abort_flushes) begin
+      abort_unserved_q <= 1'b1;
+    end
+  end
+
   a_abort_flush :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) abort_flushes |-> ##[1:2] phy_flush);
+  assert property (@(posedge clk) disable iff (!rst_sync_n) abort_flushes |-> ##[0:2] phy_flush);
+
+  // No further flush up to eight cycles after the abort, unless a later abort asked for it
+  a_abort_flush_once_due :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    abort_flushes && phy_flush |=> (!phy_flush || abort_unserved_q) [* 8]);
 
   a_abort_flush_once_early :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
-    abort_flushes ##1 phy_flush |=> !phy_flush [* 7]);
+    abort_flushes && !phy_flush ##1 phy_flush |=> (!phy_flush || abort_unserved_q) [* 7]);
 
   a_abort_flush_once_late :
   assert property (@(posedge clk) disable iff (!rst_sync_n)
-    abort_flushes ##1 !phy_flush ##1 phy_flush |=> !phy_flush [* 6]);
+    abort_flushes && !phy_flush ##1 !phy_flush ##1 phy_flush
+      |=> (!phy_flush || abort_unserved_q) [* 6]);
 
   a_idle_abort_quiet :
   assert property (@(posedge clk) disable iff (!rst_sync_n) abort_idle |=> !phy_flush [* 2]);
