@@ -27,6 +27,8 @@ module ryg_cmd_seq_chk
     input logic              dlt_seq_credit,
     input logic              seq_dlt_dout_start,
     input read_ctx_t         seq_dlt_ctx,
+    input logic              dlt_seq_burst_busy,
+    input logic              dlt_seq_beat,
     input logic              seq_regs_busy,
     input logic              seq_regs_dout_hold,
 
@@ -205,6 +207,58 @@ module ryg_cmd_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_seq_watchdog == '0 |=> !seq_sweep_timeout && !seq_sweep_restore_timeout);
 
+  // Stalled cycles counted exactly
+  // The beat strobe follows its beat by one cycle, so each cycle is judged in
+  // the next one, and its expiry must give the pulse seen then.
+  logic        stall_now;
+  logic        clear_now;
+  logic        stall_last_q;
+  logic        clear_last_q;
+  logic [31:0] watchdog_last_q;
+  logic [31:0] stall_count_q;
+  logic        expired_q;
+  logic        restart_last;
+  logic [31:0] stall_count_inc;
+  logic        expiry_last;
+
+  assign stall_now = (phy_cmd_valid && !phy_cmd_ready) || dlt_seq_burst_busy;
+  assign clear_now = sweep_unit_stop || (phy_cmd_valid && phy_cmd_ready) ||
+      (regs_seq_watchdog == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_last_q    <= 1'b0;
+      clear_last_q    <= 1'b1;
+      watchdog_last_q <= '0;
+    end else begin
+      stall_last_q    <= stall_now;
+      clear_last_q    <= clear_now;
+      watchdog_last_q <= regs_seq_watchdog;
+    end
+  end
+
+  assign restart_last = clear_last_q || dlt_seq_beat;
+  assign stall_count_inc = (stall_count_q == '1) ? stall_count_q : stall_count_q + 1'b1;
+  assign expiry_last = stall_last_q && !restart_last && !expired_q &&
+      (stall_count_inc >= watchdog_last_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_count_q <= '0;
+      expired_q     <= 1'b0;
+    end else if (restart_last) begin
+      stall_count_q <= '0;
+      expired_q     <= 1'b0;
+    end else if (stall_last_q) begin
+      stall_count_q <= stall_count_inc;
+      expired_q     <= expired_q || expiry_last;
+    end
+  end
+
+  a_watchdog_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (seq_sweep_timeout || seq_sweep_restore_timeout) == expiry_last);
+
 endmodule
 
 bind ryg_cmd_seq ryg_cmd_seq_chk u_chk (
@@ -227,6 +281,8 @@ bind ryg_cmd_seq ryg_cmd_seq_chk u_chk (
     .dlt_seq_credit                (dlt_seq_credit),
     .seq_dlt_dout_start            (seq_dlt_dout_start),
     .seq_dlt_ctx                   (seq_dlt_ctx),
+    .dlt_seq_burst_busy            (dlt_seq_burst_busy),
+    .dlt_seq_beat                  (dlt_seq_beat),
     .seq_regs_busy                 (seq_regs_busy),
     .seq_regs_dout_hold            (seq_regs_dout_hold),
     .req_accept                    (req_accept),

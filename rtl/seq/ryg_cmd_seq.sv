@@ -180,12 +180,15 @@ module ryg_cmd_seq
 
   // Watchdog
   logic         [     WatchdogBits-1:0]                        watchdog_count_q;
+  logic         [     WatchdogBits-1:0]                        watchdog_count_base;
   logic         [     WatchdogBits-1:0]                        watchdog_count_inc;
   logic                                                        watchdog_fired_q;
+  logic                                                        watchdog_fired;
   logic                                                        watchdog_stall;
-  logic                                                        watchdog_restart;
+  logic                                                        watchdog_clear;
   logic                                                        watchdog_expire;
   logic                                                        timeout_q;
+  logic                                                        timeout_pulse;
   logic                                                        restore_timeout_q;
 
   // ---------------------------------------------------------------------------
@@ -571,25 +574,28 @@ module ryg_cmd_seq
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
+  // The delta engine's beat strobe comes in the cycle after its beat, so a
+  // burst cycle is counted as stalled at once and taken back when the strobe
+  // shows that a beat arrived in it.
   assign watchdog_stall = (out_valid_q && !phy_cmd_ready) || dlt_seq_burst_busy;
-  assign watchdog_restart = out_fire || dlt_seq_beat;
-  assign watchdog_count_inc = (watchdog_count_q == '1) ? watchdog_count_q : watchdog_count_q + 1'b1;
-  assign watchdog_expire = watchdog_stall && !watchdog_restart && !watchdog_fired_q &&
-      !sweep_unit_stop && (regs_seq_watchdog != '0) &&
+  assign watchdog_clear = sweep_unit_stop || out_fire || (regs_seq_watchdog == '0);
+  assign watchdog_count_base = dlt_seq_beat ? '0 : watchdog_count_q;
+  assign watchdog_fired = watchdog_fired_q && !dlt_seq_beat;
+  assign watchdog_count_inc = (watchdog_count_base == '1) ? watchdog_count_base :
+      watchdog_count_base + 1'b1;
+  assign watchdog_expire = watchdog_stall && !watchdog_clear && !watchdog_fired &&
       (watchdog_count_inc >= regs_seq_watchdog);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watchdog_count_q <= '0;
       watchdog_fired_q <= 1'b0;
-    end else if (sweep_unit_stop || watchdog_restart || (regs_seq_watchdog == '0)) begin
+    end else if (watchdog_clear) begin
       watchdog_count_q <= '0;
       watchdog_fired_q <= 1'b0;
-    end else if (watchdog_stall) begin
-      watchdog_count_q <= watchdog_count_inc;
-      if (watchdog_expire) begin
-        watchdog_fired_q <= 1'b1;
-      end
+    end else if (watchdog_stall || dlt_seq_beat) begin
+      watchdog_count_q <= watchdog_stall ? watchdog_count_inc : '0;
+      watchdog_fired_q <= watchdog_fired || watchdog_expire;
     end
   end
 
@@ -604,12 +610,16 @@ module ryg_cmd_seq
     end
   end
 
+  // An expiry in a cycle that had a beat was none. Only a job timeout can meet
+  // one, because a restore timeout needs an idle burst.
+  assign timeout_pulse             = timeout_q && !dlt_seq_beat;
+
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
   assign seq_sweep_req_ready       = ready_q;
   assign seq_sweep_idle            = idle_q;
-  assign seq_sweep_timeout         = timeout_q;
+  assign seq_sweep_timeout         = timeout_pulse;
   assign seq_sweep_restore_timeout = restore_timeout_q;
   assign seq_regs_busy             = busy_q;
   assign seq_regs_dout_hold        = dout_hold_q;

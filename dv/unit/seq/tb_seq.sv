@@ -135,6 +135,10 @@ module tb_seq;
   int   wait_rb_cycles = 0;
   int   beat_percent = 100;
   bit   beat_block = 0;
+  bit   beat_paced = 0;
+  int   beat_first_wait = 0;
+  int   beat_gap_wait = 0;
+  int   refuse_cycles = 0;
   int   credit_delay = 0;
   bit   credit_block = 0;
 
@@ -143,10 +147,17 @@ module tb_seq;
   // ---------------------------------------------------------------------------
   // The PHY accepts an entry only when it can start it, so it waits for the
   // die after WAIT_RB and for the last beat of a burst. Credit falls after
-  // every DOUT and rises again after a random delay.
+  // every DOUT and rises again after a random delay. The delta engine's beat
+  // strobe follows each beat of the outstanding burst by one cycle, as its
+  // intake registers it. Paced beats come after beat_first_wait cycles without
+  // a beat from the DOUT transfer and then after beat_gap_wait cycles each, and
+  // with refuse_cycles set every entry is refused for that many cycles.
   int   burst_remaining;
   int   phy_busy_cycles;
   int   credit_wait;
+  int   beat_countdown;
+  int   refused_run;
+  logic phy_beat;
   logic burst_last_beat;
 
   always @(posedge clk or negedge rst_n) begin
@@ -154,21 +165,34 @@ module tb_seq;
       phy_cmd_ready      <= 1'b0;
       dlt_seq_burst_busy <= 1'b0;
       dlt_seq_beat       <= 1'b0;
+      phy_beat           <= 1'b0;
       burst_last_beat    <= 1'b0;
       dlt_seq_credit     <= 1'b0;
       burst_remaining = 0;
       phy_busy_cycles = 0;
       credit_wait     = 0;
+      beat_countdown  = 0;
+      refused_run     = 0;
     end else begin
       bit beat_next;
 
       // Burst
-      if (dlt_seq_beat) burst_remaining--;
+      if (phy_beat) burst_remaining--;
       if (sweep_unit_stop) burst_remaining = 0;
-      if (seq_dlt_dout_start) burst_remaining = int'(phy_cmd_entry.arg);
-      beat_next = (burst_remaining != 0) && !beat_block && rand_percent(beat_percent);
+      if (seq_dlt_dout_start) begin
+        burst_remaining = int'(phy_cmd_entry.arg);
+        beat_countdown  = beat_first_wait;
+      end
+      if (beat_paced) begin
+        beat_next = (burst_remaining != 0) && (beat_countdown == 0);
+        if (beat_next) beat_countdown = beat_gap_wait;
+        else if (beat_countdown > 0) beat_countdown--;
+      end else begin
+        beat_next = (burst_remaining != 0) && !beat_block && rand_percent(beat_percent);
+      end
       dlt_seq_burst_busy <= (burst_remaining != 0);
-      dlt_seq_beat       <= beat_next;
+      phy_beat           <= beat_next;
+      dlt_seq_beat       <= phy_beat;
       burst_last_beat    <= beat_next && (burst_remaining == 1);
 
       // PHY
@@ -180,9 +204,11 @@ module tb_seq;
       end else if (phy_busy_cycles > 0) begin
         phy_busy_cycles--;
       end
+      if (phy_cmd_valid && !phy_cmd_ready && !phy_flush) refused_run++;
+      else refused_run = 0;
       phy_cmd_ready <= !ready_block && (phy_busy_cycles == 0) &&
           ((burst_remaining == 0) || (beat_next && burst_remaining == 1)) &&
-          rand_percent(
+          (refused_run >= refuse_cycles) && rand_percent(
           ready_percent
       );
 
@@ -223,6 +249,7 @@ module tb_seq;
 
   // Watchdog model
   longint            watchdog_count;
+  longint            watchdog_count_max;
   bit                watchdog_fired;
 
   // Counters
@@ -260,6 +287,7 @@ module tb_seq;
     read_pending       = 0;
     pulse_expected     = 0;
     watchdog_count     = 0;
+    watchdog_count_max = 0;
     watchdog_fired     = 0;
     cycles_since_reset = 0;
   end
@@ -358,15 +386,17 @@ module tb_seq;
     if (seq_regs_restore_pending != u_dut.pending_q.valid)
       fail("pending restore output differs from the restore held");
 
-    // Watchdog model, pulse one cycle after the count reaches the limit
+    // Watchdog model, pulse one cycle after the count reaches the limit. A
+    // stalled cycle has an entry refused, or the burst outstanding and no beat.
     stall = (phy_cmd_valid && !phy_cmd_ready) || dlt_seq_burst_busy;
-    restart = fire || dlt_seq_beat;
+    restart = fire || phy_beat;
     pulse_expected = 0;
     if (stop || restart || regs_seq_watchdog == 0) begin
       watchdog_count = 0;
       watchdog_fired = 0;
     end else if (stall) begin
       watchdog_count++;
+      if (watchdog_count > watchdog_count_max) watchdog_count_max = watchdog_count;
       if (regs_seq_watchdog != 0 && !watchdog_fired &&
           watchdog_count >= longint'(regs_seq_watchdog)) begin
         watchdog_fired = 1;
@@ -427,7 +457,7 @@ module tb_seq;
     if (regs_seq_restore_discard) model.pending.valid = 0;
 
     // Burst end with the next entry waiting
-    if (dlt_seq_beat && burst_last_beat) begin
+    if (phy_beat && burst_last_beat) begin
       last_beats++;
       if (phy_cmd_valid) waiting_at_last_beat++;
     end
@@ -1079,6 +1109,73 @@ module tb_seq;
     restore_then_start(2, 0, 'h00, 'h80);
   endtask
 
+  // Stalled cycles of exactly WATCHDOG - 1 and WATCHDOG, counted from the
+  // cycle after a DOUT transfer, between beats and on refused entries
+  task automatic watch_read(int level, int beats, bit expire, string what);
+    bit seen;
+    int start_count;
+    int restores;
+    start_count = timeouts_seen;
+    restores = restore_timeouts_seen;
+    watchdog_count_max = 0;
+    send_req(make_req(SeqOpRead, 1, 1, level, 0, 0, beats));
+    if (expire) begin
+      wait_for_pulse(seen);
+      stop_unit();
+      expect_true(seen && timeouts_seen == start_count + 1 && restore_timeouts_seen == restores,
+                  $sformatf("%s: no job timeout", what));
+      expect_true(watchdog_count_max == Watchdog, $sformatf(
+                  "%s: %0d stalled cycles counted", what, watchdog_count_max));
+    end else begin
+      wait_done();
+      wait_cycles((beat_first_wait + refuse_cycles + 1) + (beat_gap_wait + 1) * beats + 4);
+      expect_true(!dlt_seq_burst_busy, $sformatf("%s: burst still outstanding", what));
+      expect_true(timeouts_seen == start_count, $sformatf("%s: timeout", what));
+      expect_true(watchdog_count_max == Watchdog - 1, $sformatf(
+                  "%s: %0d stalled cycles counted", what, watchdog_count_max));
+    end
+  endtask
+
+  task automatic test_watchdog_exact();
+    write_sequence(110, '{KindDout, KindEnd}, '{0, 0});
+    write_level(9, 40, 110, 0, 8, 0, 0, 'h00, -128, 127);
+    write_sequence(114, '{KindCmd, KindCmd, KindCmd, KindEnd}, '{'h61, 'h62, 'h63, 0});
+    write_level(10, 40, 114, 0, 8, 0, 0, 'h00, -128, 127);
+    regs_seq_watchdog = Watchdog;
+    credit_delay = 0;
+    beat_paced = 1;
+
+    // First beat of a DOUT
+    beat_gap_wait = 0;
+    beat_first_wait = Watchdog - 1;
+    watch_read(9, 4, 0, "first beat after WATCHDOG - 1 cycles");
+    beat_first_wait = Watchdog;
+    watch_read(9, 4, 1, "first beat after WATCHDOG cycles");
+
+    // Gaps between beats
+    beat_first_wait = 0;
+    beat_gap_wait   = Watchdog - 1;
+    watch_read(9, 3, 0, "gaps of WATCHDOG - 1 cycles");
+    beat_gap_wait = Watchdog;
+    watch_read(9, 3, 1, "gap of WATCHDOG cycles");
+    beat_first_wait = Watchdog - 1;
+    beat_gap_wait   = Watchdog - 1;
+    watch_read(9, 3, 0, "first beat and gaps after WATCHDOG - 1 cycles");
+
+    // Refused entries
+    beat_first_wait = 0;
+    beat_gap_wait   = 0;
+    refuse_cycles   = Watchdog - 1;
+    watch_read(10, 4, 0, "entries refused for WATCHDOG - 1 cycles");
+    refuse_cycles = Watchdog;
+    watch_read(10, 4, 1, "entry refused for WATCHDOG cycles");
+    refuse_cycles = 0;
+
+    beat_paced = 0;
+    regs_seq_watchdog = 0;
+    wait_cycles(4);
+  endtask
+
   // A random vendor program with every kind
   task automatic load_random_program();
     int position;
@@ -1231,6 +1328,7 @@ module tb_seq;
     test_pending_restore();
     test_restore_encoding();
     test_watchdog();
+    test_watchdog_exact();
     test_random();
     test_reset_in_traffic();
     wait_cycles(10);
