@@ -18,7 +18,7 @@ completion: mode prove
 completion: depth 1
 last: mode bmc
 last: depth 18
-timeout 240
+timeout 480
 
 [engines]
 smtbmc bitwuzla
