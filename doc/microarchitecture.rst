@@ -158,8 +158,16 @@ seq_dlt_dout_start            Combinational, high in the cycle the DOUT entry
                               next cycle
 dlt_seq_burst_busy            Level, a DOUT transferred and its last expected beat
                               not yet taken
-dlt_seq_beat                  Pulse per beat taken for the outstanding burst
+dlt_seq_beat                  Flop. Pulse in the cycle after each beat taken for the
+                              outstanding burst
 ============================= ========================================================
+
+The watchdog counts a cycle of an outstanding burst as stalled when it
+happens, and takes the count back when ``dlt_seq_beat`` shows a beat in that
+cycle one cycle later. An expiry in a cycle that had a beat is dropped the
+same way, so ``seq_sweep_timeout`` is a flop gated by ``dlt_seq_beat``, and
+the count is exactly the stalled cycles of the interface specification,
+section 8.3.
 
 The sequencer presents a DOUT no earlier than two cycles after it accepted
 the read request, so the credit always belongs to the current context.
@@ -293,7 +301,8 @@ For a job end it writes the histogram dump (with ``hist_dump`` and status OK),
 then pulses ``wr_hist_release``, writes the job record (unless the status is
 INVALID_DESCRIPTOR or ABORTED), waits for every outstanding response of the
 job and posts the completion, turning OK into AXI_WRITE_ERROR when a response
-failed. On ``regs_engine_abort`` with ``queue_wr_job_active`` high, it drops
+failed. The W beats of a burst leave the buffer from the cycle after its AW is
+loaded, without waiting for AWREADY, and in AW order. On ``regs_engine_abort`` with ``queue_wr_job_active`` high, it drops
 every record and write not yet started until the completion of that job is
 posted, and that completion is ABORTED.
 
