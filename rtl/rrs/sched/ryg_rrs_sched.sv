@@ -103,7 +103,7 @@ module ryg_rrs_sched
   logic                                        verdict_late;
   logic                                        verdict_stray;
   logic                                        take_valid;
-  logic                                        sent_valid;
+  logic                                        ended_valid;
   logic        [   TagCount-1:0]               release_tags;
   logic        [   TagCount-1:0]               keep_tags;
 
@@ -200,8 +200,8 @@ module ryg_rrs_sched
       .cut            (cut),
       .restart        (restart),
       .tag_drop       (tag_drop),
-      .sent_valid     (sent_valid),
-      .sent_tag       (llr_tag),
+      .ended_valid    (ended_valid),
+      .ended_tag      (llr_tag),
       .match_valid    (match_valid),
       .match_ctx      (match_ctx),
       .match_pass     (match_pass),
@@ -229,8 +229,8 @@ module ryg_rrs_sched
       .take_ctx        (pick_ctx),
       .first_beat_valid(data_sched_first_beat_valid),
       .first_beat_ctx  (data_sched_first_beat_ctx),
-      .sent_valid      (sent_valid),
-      .sent_tag        (llr_tag),
+      .ended_valid     (ended_valid),
+      .ended_tag       (llr_tag),
       .flush           (flush_now),
       .release_tags    (release_tags),
       .keep_tags       (keep_tags),
@@ -269,10 +269,7 @@ module ryg_rrs_sched
   );
 
   // Reset is the only time the decoder may not hand over a verdict
-  assign vrd_ready  = rst_n;
-
-  // A delivery ends in the cycle its last or closing beat is sent
-  assign sent_valid = llr_valid && llr_last;
+  assign vrd_ready = rst_n;
 
   // Verdict register
   // The verdict port feeds the tag match and the credit count through a flop,
@@ -290,6 +287,9 @@ module ryg_rrs_sched
       end
     end
   end
+
+  // A delivery ends in the cycle its last or closing beat is sent
+  assign ended_valid = llr_valid && llr_last;
 
   // ---------------------------------------------------------------------------
   // Ownership and waiters

@@ -32,8 +32,8 @@ module ryg_rrs_sched_ctx
     input logic [CtxCount-1:0] tag_drop,
 
     // Last beat of a delivery on the LLR stream
-    input logic               sent_valid,
-    input logic [TagBits-1:0] sent_tag,
+    input logic               ended_valid,
+    input logic [TagBits-1:0] ended_tag,
 
     // Matched verdicts
     input logic                match_valid,
@@ -182,7 +182,7 @@ module ryg_rrs_sched_ctx
             view_d[c].phase     = CtxPost;
             view_d[c].tag_valid = 1'b0;
             status_d[c]         = RrsVerdictTimeout;
-          end else if (sent_valid && view_q[c].tag_valid && view_q[c].tag == sent_tag) begin
+          end else if (ended_valid && view_q[c].tag_valid && view_q[c].tag == ended_tag) begin
             view_d[c].sent = 1'b1;
             timer_d[c]     = verdict_timeout;
           end

@@ -25,8 +25,8 @@ module ryg_rrs_sched_deliv
     input logic [ CtxBits-1:0] take_ctx,
     input logic                first_beat_valid,
     input logic [ CtxBits-1:0] first_beat_ctx,
-    input logic                sent_valid,
-    input logic [ TagBits-1:0] sent_tag,
+    input logic                ended_valid,
+    input logic [ TagBits-1:0] ended_tag,
     input logic                flush,
     input logic [TagCount-1:0] release_tags,
     input logic [TagCount-1:0] keep_tags,
@@ -155,9 +155,9 @@ module ryg_rrs_sched_deliv
     end
 
     // Last or closing beat sent on the LLR stream
-    if (sent_valid) begin
-      ended_d[sent_tag] = 1'b1;
-      beat_d[sent_tag]  = 1'b1;
+    if (ended_valid) begin
+      ended_d[ended_tag] = 1'b1;
+      beat_d[ended_tag]  = 1'b1;
     end
 
     // Verdicts free their tag
@@ -167,7 +167,7 @@ module ryg_rrs_sched_deliv
     end
 
     // Cut and ended deliveries wait for late first-beat reports. One that sent a
-    // beat is ended by its closing beat.
+    // beat keeps its tag, which its last or closing beat marks ended.
     for (int t = 0; t < TagCount; t++) begin
       if (release_tags[t] && reserved_d[t]) begin
         settle_d[t] = 1'b1;
