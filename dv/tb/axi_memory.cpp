@@ -41,8 +41,18 @@ unsigned AxiMemory::error_resp(uint64_t address, bool write) const {
 // Outputs of this cycle
 // ----------------------------------------------------------------------------
 void AxiMemory::drive(AxiOut& out) {
-  out_.awready = rng_.chance(aw_ready_probability);
-  out_.wready = rng_.chance(w_ready_probability);
+  // The ready rules see what the block presented up to the cycle before. The
+  // draws come first so that a run without rules keeps its random sequence.
+  const bool w_open = w_bursts_taken_ == aw_taken_ && (hold_w_ || !w_open_.empty());
+  bool aw_allowed = true;
+  if (aw_ready_rule == AwReadyRule::kAfterWValid)
+    aw_allowed = w_bursts_taken_ > aw_taken_ || w_open;
+  else if (aw_ready_rule == AwReadyRule::kAfterWLast)
+    aw_allowed = w_bursts_taken_ > aw_taken_;
+  const bool w_allowed = w_ready_rule == WReadyRule::kFree || aw_taken_ > w_bursts_taken_ ||
+                         (aw_taken_ == w_bursts_taken_ && hold_aw_);
+  out_.awready = rng_.chance(aw_ready_probability) && aw_allowed;
+  out_.wready = rng_.chance(w_ready_probability) && w_allowed;
   out_.arready = rng_.chance(ar_ready_probability);
 
   out_.bvalid = !b_.empty() && b_.front().due <= *cycle_;
@@ -120,6 +130,8 @@ void AxiMemory::step(const AxiIn& in, bool in_reset) {
     b_.clear();
     ar_.clear();
     writes_outstanding_ = 0;
+    aw_taken_ = w_bursts_taken_ = 0;
+    write_wait_cycles_ = 0;
     out_ = AxiOut();
     hold_aw_ = hold_w_ = hold_ar_ = false;
     last_ = in;
@@ -137,9 +149,16 @@ void AxiMemory::step(const AxiIn& in, bool in_reset) {
   if (!in.rready) error("rready low outside reset");
 
   // Write address and data
-  if (in.awvalid && out_.awready) {
+  const bool aw_fire = in.awvalid && out_.awready;
+  const bool w_fire = in.wvalid && out_.wready;
+  if (aw_fire) {
     check_address("AW", in.awaddr, in.awlen, in.awsize, in.awburst, in.awcache, in.awprot,
                   in.awid);
+    if (w_bursts_taken_ > aw_taken_ || (w_bursts_taken_ == aw_taken_ && !w_open_.empty()))
+      ++bursts_w_first;
+    else
+      ++bursts_aw_first;
+    ++aw_taken_;
     aw_.push_back({in.awaddr, in.awlen});
     ++write_bursts;
     ++writes_outstanding_;
@@ -147,18 +166,23 @@ void AxiMemory::step(const AxiIn& in, bool in_reset) {
     if (writes_outstanding_ > kWriteOutstandingLimit)
       error(format("%d write bursts outstanding", writes_outstanding_));
   }
-  if (in.wvalid && out_.wready) {
+  if (w_fire) {
     if (in.wstrb != 0xFF) error(format("wstrb %02x", in.wstrb));
     w_open_.push_back(in.wdata);
     if (in.wlast) {
       w_.push_back(w_open_);
       w_open_.clear();
+      ++w_bursts_taken_;
     } else if (w_open_.size() > 16) {
       error("more than 16 W beats without wlast");
       w_open_.clear();
     }
   }
   pair_bursts();
+  if ((in.awvalid || in.wvalid) && !aw_fire && !w_fire)
+    ++write_wait_cycles_;
+  else
+    write_wait_cycles_ = 0;
 
   // Write response
   if (out_.bvalid && in.bready) {

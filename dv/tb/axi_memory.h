@@ -51,6 +51,17 @@ struct AxiWrite {
   uint64_t data;
 };
 
+// Write-channel dependencies that AXI4 allows a slave (A3.3.1)
+enum class AwReadyRule {
+  kFree,         // AWREADY drawn with no dependency
+  kAfterWValid,  // AWREADY only once WVALID of the burst has been seen
+  kAfterWLast    // AWREADY only once every W beat of the burst has been taken
+};
+enum class WReadyRule {
+  kFree,         // WREADY drawn with no dependency
+  kAfterAwValid  // WREADY only once AWVALID of the beat's burst has been seen
+};
+
 struct AxiErrorBeat {
   uint64_t cycle;    // transfer of the response or read beat
   uint64_t address;  // burst address of a write, beat address of a read
@@ -101,6 +112,8 @@ class AxiMemory {
   double r_valid_probability = 0.8;
   int b_latency_min = 1, b_latency_max = 12;
   int r_latency_min = 2, r_latency_max = 16;
+  AwReadyRule aw_ready_rule = AwReadyRule::kFree;
+  WReadyRule w_ready_rule = WReadyRule::kFree;
   void responsive() {
     aw_ready_probability = w_ready_probability = ar_ready_probability = 1.0;
     r_valid_probability = 1.0;
@@ -117,6 +130,8 @@ class AxiMemory {
   uint64_t write_bursts = 0;
   int max_writes_outstanding = 0;
   int max_reads_outstanding = 0;
+  uint64_t bursts_w_first = 0;   // AW taken after a W beat of its burst
+  uint64_t bursts_aw_first = 0;  // AW taken before any W beat of its burst
   bool idle() const {
     return aw_.empty() && w_.empty() && b_.empty() && ar_.empty() && writes_outstanding_ == 0;
   }
@@ -124,6 +139,12 @@ class AxiMemory {
   int reads_outstanding() const { return static_cast<int>(ar_.size()); }
   // W beats of a burst whose last beat has not transferred yet
   int w_beats_open() const { return static_cast<int>(w_open_.size()); }
+  // Cycle of the next write response, 0 when none is queued
+  uint64_t next_response_due() const { return b_.empty() ? 0 : b_.front().due; }
+  // Cycles in a row with AWVALID or WVALID high and no AW or W transfer
+  uint64_t write_wait_cycles() const { return write_wait_cycles_; }
+  bool aw_presented() const { return last_.awvalid; }
+  bool w_presented() const { return last_.wvalid; }
 
  private:
   struct Burst {
@@ -168,6 +189,11 @@ class AxiMemory {
   std::deque<Response> b_;
   std::deque<ReadBurst> ar_;
   int writes_outstanding_ = 0;
+
+  // Write bursts counted since reset, for the ready rules
+  uint64_t aw_taken_ = 0;
+  uint64_t w_bursts_taken_ = 0;
+  uint64_t write_wait_cycles_ = 0;
 
   AxiOut out_;
   bool hold_aw_ = false, hold_w_ = false, hold_ar_ = false;
