@@ -943,10 +943,13 @@ write keeps its own status. Every job taken from the queue and not yet
 completed is the running job. An abort with no job active and an empty queue
 does nothing. Every other abort flushes the PHY once (section 2.3), also when
 only the result writes of the running job are left, and a flush already due
-for an earlier stop serves the abort as well. The read level is left at its last offset, and the pending
-restore (section 8.5) puts it back before the next job. The reads and pages
-that completed before the stop are counted, and the completion's pages_done
-holds the pages among them (section 4.5).
+for an earlier stop serves the abort as well. A flush is due when the abort's
+write takes effect before its flush cycle has passed. An abort whose write
+takes effect at the edge that ends the flush cycle, or later, while a job is
+still active or queued, flushes once more. The read level is left at its last
+offset, and the pending restore (section 8.5) puts it back before the next
+job. The reads and pages that completed before the stop are counted, and the
+completion's pages_done holds the pages among them (section 4.5).
 
 11.2 PHY and reference read errors
 ----------------------------------
