@@ -145,6 +145,12 @@ data_sched_burst_end          Last beat of any burst other than a poll, or
                               its length error
 ============================= ==============================================
 
+``data_sched_burst_end`` ends a data-out for the die's ownership and the
+flush rules. A delivery ends later, in the cycle its last or closing beat is
+sent with ``llr_last``, which the scheduler reads from the LLR stream. In that
+cycle the tag is marked ended and the verdict timer is loaded, so a verdict
+before it is stray. A soft buffer is freed at ``data_sched_burst_end``.
+
 3.6 Data path and soft buffers
 ------------------------------
 
