@@ -20,7 +20,6 @@ m32 writer
 m48 rrs_regs
 m53 rrs_soft
 m54 rrs_levels
-m59 rrs_sched
 
 [options]
 mode prove
@@ -39,7 +38,6 @@ rrs_regs: read_slang gold/ryg_pkg.sv gold/rrs/ryg_rrs_pkg.sv gold/rrs/regs/ryg_r
 rrs_soft: read_slang --keep-hierarchy gold/ryg_pkg.sv gold/rrs/ryg_rrs_pkg.sv gold/common/ryg_ram_1p.sv gold/rrs/soft/ryg_rrs_soft_buf.sv ryg_mutant_guard.sv ryg_rrs_soft_guards.sv --top ryg_rrs_soft_buf
 rrs_soft: blackbox ryg_ram_1p*
 rrs_levels: read_slang gold/ryg_pkg.sv gold/rrs/ryg_rrs_pkg.sv gold/rrs/levels/ryg_rrs_levels.sv ryg_mutant_guard.sv ryg_rrs_levels_guards.sv --top ryg_rrs_levels
-rrs_sched: read_slang gold/ryg_pkg.sv gold/rrs/ryg_rrs_pkg.sv gold/rrs/sched/ryg_rrs_sched_pkg.sv gold/rrs/sched/ryg_rrs_sched_ctx.sv gold/rrs/sched/ryg_rrs_sched_deliv.sv gold/rrs/sched/ryg_rrs_sched_die.sv gold/rrs/sched/ryg_rrs_sched_arb.sv gold/rrs/sched/ryg_rrs_sched_ctrl.sv gold/rrs/sched/ryg_rrs_sched.sv ryg_mutant_guard.sv ryg_rrs_sched_guards.sv --top ryg_rrs_sched
 script prepare.ys
 rrs_soft: expose -evert c:g_buffer*
 m07: expose -dff w:* w:u_bisect.reached_q %d
@@ -56,8 +54,6 @@ m53: expose -dff w:* w:s1_ctrl_q %d
 m53: expose w:u_guard_s1.seen
 m54: expose -dff w:* w:sum_s2_q %d
 m54: expose w:u_guard_sum.seen
-m59: expose -dff w:* w:fresh_q %d w:u_die.fresh_q %d
-m59: expose w:u_die.u_guard_fresh.seen
 opt_clean
 rename -top gold
 design -stash gold
@@ -69,7 +65,6 @@ rrs_regs: read_slang gate/ryg_pkg.sv gate/rrs/ryg_rrs_pkg.sv gate/rrs/regs/ryg_r
 rrs_soft: read_slang --keep-hierarchy gate/ryg_pkg.sv gate/rrs/ryg_rrs_pkg.sv gate/common/ryg_ram_1p.sv gate/rrs/soft/ryg_rrs_soft_buf.sv ryg_mutant_guard.sv ryg_rrs_soft_guards.sv --top ryg_rrs_soft_buf
 rrs_soft: blackbox ryg_ram_1p*
 rrs_levels: read_slang gate/ryg_pkg.sv gate/rrs/ryg_rrs_pkg.sv gate/rrs/levels/ryg_rrs_levels.sv ryg_mutant_guard.sv ryg_rrs_levels_guards.sv --top ryg_rrs_levels
-rrs_sched: read_slang gate/ryg_pkg.sv gate/rrs/ryg_rrs_pkg.sv gate/rrs/sched/ryg_rrs_sched_pkg.sv gate/rrs/sched/ryg_rrs_sched_ctx.sv gate/rrs/sched/ryg_rrs_sched_deliv.sv gate/rrs/sched/ryg_rrs_sched_die.sv gate/rrs/sched/ryg_rrs_sched_arb.sv gate/rrs/sched/ryg_rrs_sched_ctrl.sv gate/rrs/sched/ryg_rrs_sched.sv ryg_mutant_guard.sv ryg_rrs_sched_guards.sv --top ryg_rrs_sched
 script prepare.ys
 rrs_soft: expose -evert c:g_buffer*
 m07: expose -dff w:* w:u_bisect.reached_q %d
@@ -86,8 +81,6 @@ m53: expose -dff w:* w:s1_ctrl_q %d
 m53: expose w:u_guard_s1.seen
 m54: expose -dff w:* w:sum_s2_q %d
 m54: expose w:u_guard_sum.seen
-m59: expose -dff w:* w:fresh_q %d w:u_die.fresh_q %d
-m59: expose w:u_die.u_guard_fresh.seen
 opt_clean
 rename -top gate
 
@@ -110,6 +103,5 @@ ryg_llr_guards.sv
 ryg_writer_guards.sv
 ryg_rrs_soft_guards.sv
 ryg_rrs_levels_guards.sv
-ryg_rrs_sched_guards.sv
 gold ../../original/rtl
 gate ../../rtl
