@@ -68,7 +68,7 @@ regs_cmd_tpl_entry
 regs_sched_abort,             One-cycle pulses of the accepted CMD write
 regs_sched_restore
 sched_regs_history_write      Pulse, wins over an APB write to the entry
-sched_regs_status, *_events   Levels and one-cycle pulses from flops
+sched_regs_status, \*_events  Levels and one-cycle pulses from flops
 ============================= ==============================================
 
 3.2 Intake and scheduler
