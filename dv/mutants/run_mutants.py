@@ -229,7 +229,8 @@ def failure_detail(log_path):
         lines = handle.read().split("\n")
     for mark in FAILURE_MARKS:
         for line in lines:
-            if mark in line and "%Warning" not in line:
+            # The build's own command line carries --assert
+            if mark in line and "%Warning" not in line and "--assert" not in line:
                 return " ".join(line.split())[:120]
     return ""
 
