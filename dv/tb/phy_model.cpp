@@ -65,10 +65,15 @@ void PhyModel::drive(PhyOut& out) {
 // Refused entries
 // ----------------------------------------------------------------------------
 void PhyModel::refuse_entries(int burst_number, int accepted) {
+  refuse_entries_for(burst_number, accepted, 0);
+}
+
+void PhyModel::refuse_entries_for(int burst_number, int accepted, int cycles) {
   refuse_armed_ = true;
   refusing_ = false;
   refuse_burst_ = burst_number;
   refuse_left_ = accepted;
+  refuse_limit_ = cycles > 0 ? static_cast<size_t>(cycles) : 0;
   if (burst_number < 0 && accepted <= 0) start_refusal();
 }
 
@@ -77,6 +82,15 @@ void PhyModel::start_refusal() {
   refusal_start_cycle = *cycle_;
   refusal_start_entry = entries.size();
   refusal_cycles.clear();
+}
+
+// ----------------------------------------------------------------------------
+// Delayed beats
+// ----------------------------------------------------------------------------
+void PhyModel::arm_delay(int burst_number, int beat, int cycles) {
+  delay_burst_ = burst_number;
+  delay_beat_ = beat > 1 ? beat : 0;
+  delay_cycles_ = cycles > 1 ? cycles : 1;
 }
 
 // ----------------------------------------------------------------------------
@@ -101,15 +115,23 @@ void PhyModel::accept(uint32_t entry) {
   entries.push_back({*cycle_, kind, target_, arg});
   Die& die = (*dies_)[target_];
 
+  // Bus cycles of a command the dies do not model stay in the PHY
+  if (kind == RYG_PHY_CMD) {
+    unmodelled_ = unmodelled_commands.count(static_cast<uint8_t>(arg)) != 0;
+    unmodelled_target_ = target_;
+  } else if ((kind != RYG_PHY_ADDR && kind != RYG_PHY_DIN) || target_ != unmodelled_target_) {
+    unmodelled_ = false;
+  }
+
   switch (kind) {
     case RYG_PHY_CMD:
-      die.command(static_cast<uint8_t>(arg));
+      if (!unmodelled_) die.command(static_cast<uint8_t>(arg));
       break;
     case RYG_PHY_ADDR:
-      die.address(static_cast<uint8_t>(arg));
+      if (!unmodelled_) die.address(static_cast<uint8_t>(arg));
       break;
     case RYG_PHY_DIN:
-      die.data_in(static_cast<uint8_t>(arg));
+      if (!unmodelled_) die.data_in(static_cast<uint8_t>(arg));
       break;
     case RYG_PHY_DOUT: {
       beats_total_ = static_cast<int>(arg & 0xFFF);
@@ -127,6 +149,10 @@ void PhyModel::accept(uint32_t entry) {
       burst.column = die.output_column();
       bursts.push_back(burst);
       const int number = static_cast<int>(bursts.size()) - 1;
+      if (number == delay_burst_ && delay_beat_ == 0) {
+        latency_left_ = delay_cycles_ - 1;
+        delay_start_cycle = *cycle_;
+      }
       if (number == stall_part_burst_) {
         stall_burst_ = number;
         stall_beats_ = static_cast<int>(stall_part_ * beats_total_);
@@ -195,6 +221,11 @@ void PhyModel::step(const PhyIn& in, bool in_reset) {
         if (beat_last_) {
           burst.complete = active_fault_ == LengthFault::kNone;
           state_ = State::kIdle;
+        } else if (static_cast<int>(bursts.size()) - 1 == delay_burst_ && delay_beat_ > 0 &&
+                   beat_index_ == delay_beat_ - 1) {
+          // Counted down once more in this cycle
+          latency_left_ = delay_cycles_;
+          delay_start_cycle = *cycle_;
         }
       }
     } else if (!in_reset) {
@@ -220,12 +251,17 @@ void PhyModel::step(const PhyIn& in, bool in_reset) {
     for (int target = 0; target < kTargets; ++target) (*dies_)[target].flushed();
     refuse_armed_ = false;
     refusing_ = false;
+    unmodelled_ = false;
   }
 
   // Entry transfer
   const bool transfer = in.cmd_valid && out_cmd_ready_ && !in.flush && !in_reset;
   if (in.cmd_valid && idle_refusal_ && !in.flush && !in_reset) refused_cycles.push_back(*cycle_);
   if (refusing_ && in.cmd_valid && !in.flush && !in_reset) refusal_cycles.push_back(*cycle_);
+  if (refusing_ && refuse_limit_ > 0 && refusal_cycles.size() >= refuse_limit_) {
+    refusing_ = false;
+    refuse_armed_ = false;
+  }
   if (state_ == State::kWait && wait_left_ > 0) --wait_left_;
   if (state_ == State::kDout && latency_left_ > 0) --latency_left_;
   if (transfer) accept(in.cmd_entry);

@@ -7,6 +7,7 @@
 #define PHY_MODEL_H
 
 #include <cstdint>
+#include <set>
 #include <vector>
 
 #include "die_model.h"
@@ -96,6 +97,9 @@ class PhyModel {
   // after the DOUT of burst_number, or from now with burst_number -1, until
   // the next flush. A flush or reset before that disarms it.
   void refuse_entries(int burst_number, int accepted);
+  // As above, and the refusal ends after `cycles` cycles in which an entry
+  // was presented and refused, so the next presented entry is accepted
+  void refuse_entries_for(int burst_number, int accepted, int cycles);
   bool refusal_armed() const { return refuse_armed_; }
   bool refusing() const { return refusing_; }
   uint64_t refusal_start_cycle = 0;   // the refusal began after this cycle's transfer
@@ -104,6 +108,17 @@ class PhyModel {
 
   // Chance that an idle PHY accepts an entry in a cycle, 1 accepts at once
   double cmd_ready_probability = 1.0;
+
+  // The first beat of burst burst_number comes `cycles` cycles after its DOUT
+  // transfer, and with delay_beat beat `beat` (from 1) comes `cycles` cycles
+  // after the beat before it. One delay is armed at a time.
+  void delay_first_beat(int burst_number, int cycles) { arm_delay(burst_number, 0, cycles); }
+  void delay_beat(int burst_number, int beat, int cycles) { arm_delay(burst_number, beat, cycles); }
+  uint64_t delay_start_cycle = 0;   // transfer that the latest delay counted from
+
+  // Command bytes that no die model takes. Such a command and the ADDR and
+  // DIN cycles after it on its target are logged and not passed to the die.
+  std::set<uint8_t> unmodelled_commands;
 
   // Logs and figures
   std::vector<PhyEntry> entries;
@@ -137,6 +152,7 @@ class PhyModel {
   void accept(uint32_t entry);
   void prepare_beat();
   void start_refusal();
+  void arm_delay(int burst_number, int beat, int cycles);
 
   Rng rng_;
   DieArray* dies_;
@@ -170,6 +186,12 @@ class PhyModel {
   bool refusing_ = false;
   int refuse_burst_ = -1;
   int refuse_left_ = 0;
+  size_t refuse_limit_ = 0;
+  int delay_burst_ = -1;
+  int delay_beat_ = 0;
+  int delay_cycles_ = 0;
+  bool unmodelled_ = false;
+  int unmodelled_target_ = 0;
 
   bool last_flush_ = false;
   bool last_valid_ = false;
