@@ -17,7 +17,9 @@ second reading of the plan against the requirements added rows 13 to 17, and
 a review of the specification after those changes added rows 18 to 26. Rows
 27 to 33 were found later, by the random streams with PHY and AXI errors, by
 directed tests of errors that meet other requests, and by a study of the delta
-engine's read credit. The table below gives each case, its severity, the
+engine's read credit. Rows 34 to 38 were found in the released design, by
+cases worked at its ports and at the unit boundaries of its layout. The table
+below gives each case, its severity, the
 change made, and the test or run that covers it.
 
 The reviewers found the budgets sound. The gap from the last beat of a read to
@@ -247,6 +249,31 @@ The findings and their coverage are listed below.
      - low
      - The array spans every address, and an address past the depth writes nothing and reads zero. A bound checker asserts that every access stays below the depth.
      - ``a_addr_in_range`` of ``ryg_ram_1p_chk`` in every top-level run of both blocks, and ``make elab``, which no longer warns.
+   * - 34
+     - Any job that writes results, with an AXI slave that holds AWREADY low until it has seen WVALID of the burst, which AXI4 allows. The writer presents W beats only against accepted AW bursts, so AWVALID stays high, WVALID never rises and the block hangs.
+     - high
+     - A burst's W beats leave the buffer from the cycle after its AW is loaded, in AW order, without waiting for AWREADY.
+     - Top-level ``axi_aw_waits_for_w`` and ``axi_w_waits_for_aw``, ``test-writer`` (slaves that wait for WVALID, WLAST or AWVALID), the writer checker (``a_credit_owed``) and the result writer proof.
+   * - 35
+     - A job aborted after its first level change leaves a restore pending. The next job's level uses another offset encoding, and its start template's DIN_OFFSET carries offset 0 in the restored level's encoding.
+     - medium
+     - The start template takes its offset byte from the job's own level, and the restore's templates from the restored level.
+     - Top-level ``restore_start_template`` and ``restore_start_template_pairs``, ``test-seq`` (restore between offset binary and two's complement levels).
+   * - 36
+     - A DOUT whose first beat comes WATCHDOG - 1 stalled cycles after its transfer ends the job with PHY_TIMEOUT, because the cycle of each beat was counted as stalled.
+     - medium
+     - The watchdog counts exactly the stalled cycles of the interface specification, section 8.3, and drops an expiry in a cycle that had a beat.
+     - Top-level ``watchdog_first_beat``, ``test-seq`` (first beat, beat gaps and refused entries of WATCHDOG - 1 and WATCHDOG cycles), the sequencer checker (``a_watchdog_count``).
+   * - 37
+     - CMD.ABORT written back to back, or in the flush cycle of a PHY or map read error, flushes the PHY twice. A later abort that rightly flushes again while the job's completion is pending fails the top checker.
+     - medium
+     - An abort that arrives in a flush cycle is served by that flush. The top checker allows a further flush only for an abort that finds a job active or queued after the earlier flush.
+     - Top-level ``abort_pair_back_to_back``, ``abort_pair_late``, ``abort_in_error_flush``, ``test-sweep``, the sweep controller checker (``a_flush_request_spacing``) and the top checker.
+   * - 38
+     - A path from a flop in one unit through its output port into another unit passes both unit layouts with 30% of the period reserved at each port, about 20 ns in all against 15.6 ns.
+     - medium
+     - The output and input delays of every boundary between units add up to one period, each share set by the logic on the driving side (``syn/README.rst``, section 5.2).
+     - ``make pnr`` of all 17 units at both corners.
 
 3. Read-retry sequencer
 =======================
@@ -480,3 +507,29 @@ write per two-beat word.
      - No pick in a flush-request or flush cycle.
      - Pipeline model (``FLUSH_STALLS_PICK``), ``m4_abort_meets_pick``,
        ``random_stream_abort``.
+
+3.4 Faults found in the design
+------------------------------
+
+The faults below were found in the built design, by cases worked at its
+ports. Both changed the RTL only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - A passing verdict VERDICT_TIMEOUT - 2 cycles after ``llr_last`` completes the request with VERDICT_TIMEOUT, and a verdict one cycle before ``llr_last`` is matched rather than stray, because the delivery was taken to end at the last PHY beat.
+     - high
+     - A delivery ends in the cycle its last or closing LLR beat is sent. Its tag is marked ended and the verdict timer loaded then.
+     - ``delivery_end_verdict_window``, ``delivery_end_verdict_window_soft``, ``delivery_end_early_verdict``, ``verdict_timeout``, ``test-rrs-sched``, the scheduler checker (``a_match_after_last``).
+   * - D2
+     - After CMD.RESTORE has written every level of a die of unknown state at offset 0, the die's first read at offset 0 writes its levels again.
+     - low
+     - The level cache alone decides a read's level changes. A die made known by a poll has an invalid cache.
+     - ``restore_levels_after_reset``, ``restore_levels_after_abort``, ``test-rrs-sched``, ``test-rrs-levels``.
