@@ -221,10 +221,15 @@ Templates, entry kinds, wrap past      modes_vendors, test-seq          ``c_leve
 entry 127
 DOUT held for read credit              classify_dout_hold, slc_sweep_*, ``c_dout_hold``
                                        test-seq, test-delta
-Watchdog on an entry and in a burst    phy_timeout, restore_timeout,    ``c_timeout_entry``,
-                                       phy_timeout_in_burst, test-seq   ``c_timeout_burst``
+Watchdog on an entry and in a burst,   phy_timeout, restore_timeout,    ``c_timeout_entry``,
+WATCHDOG - 1 and WATCHDOG stalled      phy_timeout_in_burst,            ``c_timeout_burst``
+cycles before a first beat, between    watchdog_first_beat, test-seq
+beats and on a refused entry
 Pending restore, run at the next job   phy_timeout, abort_full,         ``c_restore_at_start``,
 start, DISCARD_RESTORE                 discard_restore, test-seq        ``c_discard_restore``
+Offset bytes of a pending restore and  restore_start_template,          ``c_restore_at_start``
+of the next job's start template in    restore_start_template_pairs,
+other encodings                        test-seq
 Restore timeout                        restore_timeout, test-seq        ``c_restore_timeout``
 Flush withdraws a presented entry      abort_full, phy_length_*,        ``c_flush_withdraws_entry``
                                        test-seq
@@ -314,6 +319,8 @@ Feature                                Tests                            Cover po
 ====================================== ================================ ====================================
 Write bursts under back-pressure       slc_sweep_*, classify_*,         ``c_aw_stall``, ``c_w_stall``
                                        test-writer
+Slaves that hold AWREADY until WVALID  axi_aw_waits_for_w,              ``c_aw_stall``, ``c_w_stall``
+or WLAST, or WREADY until AWVALID      axi_w_waits_for_aw, test-writer
 8 write bursts outstanding             writes_outstanding               ``c_writes_outstanding_max``
 Read bursts of the class maps, up to 4 classify_*, test-fetch           ``c_ar_stall``,
 outstanding                                                             ``c_reads_outstanding_max``
@@ -341,6 +348,9 @@ LLR pass and in a map fetch            abort_map_fetch,                 ``c_llr_
                                        test-writer, test-fetch
 Abort during a level change and during abort_level_change, test-seq,    ``c_stop_in_restore``,
 a restore                              test-sweep                       ``c_restore_at_start``
+Aborts back to back, in the flush      abort_pair_back_to_back,         ``c_abort_in_dout``
+cycle of an error, and while the       abort_pair_late,
+aborted job's completion is pending    abort_in_error_flush, test-sweep
 Reset alone in a burst, with writes    reset_in_dout, reset_in_axi,     ``c_reset_in_dout``,
 and reads outstanding                  test-writer, test-fetch          ``c_reset_writes_outstanding``,
                                                                         ``c_reset_reads_outstanding``
@@ -465,6 +475,21 @@ to 79 cycles and one at 300 cycles. This moves the first response across the
 are outstanding, that 8 are reached, that every result word is written, and
 that no completion is posted while a response is due.
 
+The tests ``axi_aw_waits_for_w`` and ``axi_w_waits_for_aw`` run random jobs
+with results against an AXI slave that grants AWREADY only after WVALID or
+WLAST of the burst, or WREADY only after AWVALID, and fail when a write
+channel shows a valid with no transfer for 20,000 cycles. The abort pairs
+write a second CMD.ABORT two to seven cycles after the first, or one cycle
+before and in the flush cycle of a watchdog expiry or a length error, and
+check every flush cycle in the PHY log and every completion. The tests
+``restore_start_template`` and ``restore_start_template_pairs`` abort a job
+after its first level change and compare every entry of the pending restore
+and of the next job's templates with the specification, over 20 ordered
+pairings of five offset fields whose zero bytes differ.
+``watchdog_first_beat`` delays a first beat, leaves a gap between beats or
+refuses an entry for exactly WATCHDOG - 1 and WATCHDOG stalled cycles, at
+four values of WATCHDOG from 40 to 90.
+
 7. Targets
 ==========
 
@@ -473,8 +498,8 @@ The targets of the requirements are measured by the tests below.
 ========================================== ================================ ====================================
 Target                                     Tests                            Cover points
 ========================================== ================================ ====================================
-Last data beat to the next level's first   every top-level test             ``c_level_kept``
-entry, at most 16 cycles
+Last data beat to the next level's first   every top-level test, every      ``c_level_kept``
+entry, at most 16 cycles                   order, bisect_queued
 No input stall at 8 bytes per cycle        every top-level test, erased_*,  ``c_all_cells_one_bin``
                                            test-delta
 Abort to idle within 32 cycles             abort_full, abort_*, test-sweep  ``c_abort_in_dout``
