@@ -85,15 +85,15 @@ make test-reset-x     # the synthesized netlist from unknown state through reset
 
 `.ci/run` installs the packages it needs and runs the targets of the first
 group, from `lint` to `mutants`, for both blocks. On a clean clone with an
-empty HOME it took 1,843 s (about 31 minutes) on a machine with 8 cores that
-another simulation shared: 443 s for `make test`, 130 s for `make formal`,
-439 s for `make coverage`, 140 s for `make test-top-sim-ci` and 632 s for the
-60 rows of `make mutants`.
+empty HOME it took 2,173 s (about 36 minutes) on a machine with 8 cores that
+a team-simulator run of the whole top-level list shared: 418 s for
+`make test`, 200 s for `make formal`, 542 s for `make coverage`, 242 s for
+`make test-top-sim-ci` and 686 s for the 60 rows of `make mutants`.
 The top-level list of `dv/tests/top_tests.txt` runs under Verilator in
 `make test` and again, instrumented, in `make coverage`. Under the team
 simulator, continuous integration runs the subset `dv/tests/top_tests_sim.txt`,
 which holds runs of every test group, and `make test-top-sim` runs the whole
-list outside it (108 of 108 runs pass, in about 39 minutes on four jobs). The
+list outside it (125 of 125 runs pass, in about 46 minutes on four jobs). The
 targets of the second group need the PDK and run outside continuous
 integration. The commands of the team's synthesis, layout, simulation and
 equivalence tools are in `tools/`, whose README gives their versions and which
@@ -113,56 +113,61 @@ counters after every abort and error (`doc/test_plan.rst`, section 2.1).
 ## Measured results
 
 The figures below were measured by the make target named with each. Top-level
-figures are the worst over the 108 runs of `dv/tests/top_tests.txt`.
+figures are the worst over the 125 runs of `dv/tests/top_tests.txt`.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Last data beat to first command entry of the next level, every order and page length | at most 16 cycles | 2 cycles (18,815 level changes in the streams) | `make test-top` |
+| Last data beat to first command entry of the next level, every order and page length, bisecting included | at most 16 cycles | 9 cycles (29,443 level changes) | `make test-top` |
 | Input stall cycles at 8 bytes per clock, every cell in one bin included | 0 | 0 | `make test-top` |
 | Abort to engine idle, at every abort point and at random points | at most 32 cycles | 12 cycles | `make test-top` |
 | LLR error against the NumPy log2 ratio, counts up to 2^32 | at most 1/16 | 0.0020 | `make test-llr` |
 | log2 converter error, counts up to 2^40 | | 0.00008 | `make test-llr` |
 | DOUT hold cycles after a job's first read, classified multi-page job | 0 | 0 | `make test-top` |
-| Setup slack at 64 MHz, worst unit, slow corner (1.08 V, 125 C) | 0 or more | +0.934 ns | `make pnr` |
-| Hold slack, worst unit, slow corner | 0 or more | +0.344 ns | `make pnr` |
-| Setup slack at 64 MHz, worst unit, fast corner (1.32 V, -40 C) | 0 or more | +3.849 ns | `make pnr` |
-| Hold slack, worst unit, fast corner | 0 or more | +0.190 ns | `make pnr` |
+| Setup slack at 64 MHz, worst unit, slow corner (1.08 V, 125 C) | 0 or more | +0.141 ns | `make pnr` |
+| Hold slack, worst unit, slow corner | 0 or more | +0.226 ns | `make pnr` |
+| Setup slack at 64 MHz, worst unit, fast corner (1.32 V, -40 C) | 0 or more | +1.547 ns | `make pnr` |
+| Hold slack, worst unit, fast corner | 0 or more | +0.110 ns | `make pnr` |
 | Unrouted nets and router DRC violations, every unit | 0 | 0 and 0 | `make pnr` |
-| Cells of the full-size block, SRAM macros, macro area | | 138,913, 50, 7.05 mm² | `make synth` |
-| Setup slack of the full-size block by the layout estimate, slow corner | | +1.02 ns | `make synth` |
-| Line and branch coverage of the RTL | 90% | 99.3% and 99.7% | `make coverage` |
+| Cells of the full-size block, SRAM macros, macro area | | 139,531, 50, 7.05 mm² | `make synth` |
+| Setup slack of the full-size block by the layout estimate, slow corner | | +1.30 ns | `make synth` |
+| Line and branch coverage of the RTL | 90% | 99.4% and 99.7% | `make coverage` |
 | Cover points of the test plan hit | all | 111 of 111 | `make coverage` |
 | Mutant rows killed, proved equivalent or waived | every row, at most 2 waived | 30 of 30 (23 killed, 5 equivalent, 2 waived) | `make mutants` |
 
 ## Layout
 
-The full-size block is 138,913 cells, so `make pnr` lays it out unit by unit,
+The full-size block is 139,531 cells, so `make pnr` lays it out unit by unit,
 with the stock OpenROAD-flow-scripts on IHP SG13G2, from one configuration
 (`syn/layout/config.mk`) and one set of constraints (`syn/layout/ryg_rls.sdc`)
 at 64 MHz, with separate minimum and maximum delays on every port. The units
 are the registers, the job queue, the sequencer, the sweep controller, the
 histogram RAM, the reference fetch, the LLR unit and the result writer, the
 eight parts of the delta engine, and the whole delta engine once more on one
-die with its 32 SRAM macros. Every unit is laid out at its full size. All 17
-pass at the slow and fast corners with every net routed and no router DRC
-violation, and `make equiv` proves each routed netlist equal to its RTL.
-`syn/README.rst`, section 5, gives the figures of every unit.
+die with its 32 SRAM macros. Every unit is laid out at its full size. At
+every boundary between two units, the output delay of the driving unit and
+the input delay of the receiving unit add up to one period, and the block's
+own ports keep the budgets of its synthesis constraints. All 17 pass at the
+slow and fast corners with every net routed and no router DRC violation, and
+`make equiv` proves each routed netlist equal to its RTL. `syn/README.rst`,
+section 5, gives the budgets and the figures of every unit.
 
 ## Known issues
 
 Each line gives an open issue and its reason.
 
-- The full-size top is not laid out in one piece, so the wiring between the
-  units and the reset synchronizer of `ryg_rls_top` are timed only through the
-  port budgets of each unit. The PDK's own DRC and LVS decks are not run.
+- The full-size top is not laid out in one piece. The wires between the units
+  at the top and the reset synchronizer of `ryg_rls_top` lie in no unit run,
+  and the port delays of a unit run count from the ideal clock edge, so a
+  boundary is timed exactly only between units whose clock trees are equally
+  deep. The PDK's own DRC and LVS decks are not run.
 - The block uses 50 SRAM macros and 7.05 mm² of macro area, against about 24
   macros and 4.4 mm² in the original budget, because the page state holds three
   bits and the class map two bits per cell.
 - The whole-block setup slack of `make synth` by the layout estimate has
   ranged from +0.55 to +1.40 ns over builds whose changes lay off the worst
   path, because synthesis trades spare time for area. Every unit meets 64 MHz
-  in layout, the whole delta engine with the least to spare (+0.93 ns,
-  `make pnr`).
+  in layout, the whole delta engine with the least to spare (+0.14 ns on the
+  path from `rst_n` through the reset of `phy_data_ready`, `make pnr`).
 - Back-to-back reads of odd-length pages, and pages under 16 beats, delay the
   next DOUT by a few cycles. The PHY is never stalled.
 - The block does not check the template programming rules of the
@@ -288,16 +293,16 @@ Top-level figures are the worst over the runs of `dv/tests/rrs_top_tests.txt`.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Cycles with `phy_data_ready` low, or a beat stalled, outside reset | 0 | 0 | `make test-rrs-top` |
-| Template end or DOUT last beat to the next issuable template | at most 16 cycles | 12 cycles (6,998 gaps measured) | `make test-rrs-top` |
-| Failing verdict to the retry's first entry, channel and die free | at most 16 cycles | 11 cycles (126 retries measured) | `make test-rrs-top` |
-| Abort to idle | at most 32 cycles | 9 cycles (108 aborts measured) | `make test-rrs-top` |
-| LLR stream against the reference model | bit-exact | bit-exact on every delivery of 95 passing runs | `make test-rrs-top` |
-| Cells of the full-size block, SRAM macros, macro area | | 118,451, 16, 2.40 mm² | `make synth-rrs` |
-| Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.34 ns | `make synth-rrs` |
-| Setup slack at 64 MHz with ideal clocks and fan-out wires, slow corner | 0 or more | +0.20 ns (known issue) | `make synth-rrs` |
+| Template end or DOUT last beat to the next issuable template | at most 16 cycles | 12 cycles (7,375 gaps measured) | `make test-rrs-top` |
+| Failing verdict to the retry's first entry, channel and die free | at most 16 cycles | 11 cycles (132 retries measured) | `make test-rrs-top` |
+| Abort to idle | at most 32 cycles | 9 cycles (110 aborts measured) | `make test-rrs-top` |
+| LLR stream against the reference model | bit-exact | bit-exact on every delivery of 103 passing runs | `make test-rrs-top` |
+| Cells of the full-size block, SRAM macros, macro area | | 118,531, 16, 2.40 mm² | `make synth-rrs` |
+| Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.05 ns | `make synth-rrs` |
+| Setup slack at 64 MHz with ideal clocks and fan-out wires, slow corner | 0 or more | -0.86 ns, 8 ends (known issue) | `make synth-rrs` |
 | Protocol model, 2 dies, 3 contexts, 1 buffer, 1 slot | no error, drains | 3,310,492 states, no error | `make model` |
 | Pick pipeline model | no error, drains | 114,431 states, no error | `make model` |
-| Mutant rows M34 to M63 killed or proved equivalent | every row, at most 2 waived | 30 of 30 (26 killed, 4 proved equivalent, none waived) | `make mutants` |
+| Mutant rows M34 to M64 (M59 left the table) killed or proved equivalent | every row, at most 2 waived | 30 of 30 (27 killed, 3 proved equivalent, none waived) | `make mutants` |
 
 ## RRS known issues
 
@@ -318,9 +323,21 @@ Each line gives an open issue and its reason.
 - The block does not check the template programming rules of the
   specification (a WAIT that covers tFEAT, WATCHDOG above the longest WAIT,
   min not above max).
-- The register tables sit in flops, about 11,000 of the block's 19,844
+- The register tables sit in flops, about 11,000 of the block's 19,846
   flip-flops.
-- With ideal clocks and fan-out wires, the scheduler's path from a die's busy
-  state through the pick to the context table meets 64 MHz by 0.20 ns only,
-  and missed by 0.93 ns in an earlier build. The layout estimate of the same
-  netlist meets 64 MHz with 0.34 ns to spare. The RRS has not been laid out.
+- With ideal clocks and fan-out wires, the scheduler's path from the
+  registered pick to the tag valid of the context table misses 64 MHz by
+  0.86 ns at 8 ends. It has moved between +0.20 and -0.93 ns over builds,
+  by 0.79 ns with a change that only removed logic (the per-die fresh flag),
+  because synthesis trades spare time for area. A trial that moved the tag
+  take out of that path gave -0.23 ns on other paths. The layout estimate of
+  the same netlist meets 64 MHz with 0.05 ns to spare. The RRS has not been
+  laid out.
+- A soft buffer is freed at the last PHY beat of its soft delivery's data-out,
+  about five cycles before the delivery's last LLR beat, where the
+  specification (section 6.4) keeps it until the last beat of the delivery. A
+  request waiting for a buffer can therefore be picked up to five cycles
+  early. The buffer contents are not affected, because a new owner writes the
+  buffer only from its own data-out, after an array read and a poll, and the
+  soft buffer's checker asserts that every operation on a buffer starts at
+  least its latency after the last beat of the one before.
