@@ -51,17 +51,7 @@ TableImage mixed_tables(const std::vector<QueuedJob>& jobs, const VendorProfile 
   for (int vendor = 0; vendor < 2; ++vendor) {
     const VendorProfile& profile = profiles[vendor];
     read_at[vendor] = here();
-    place(RYG_TPL_WAIT_RB, 0);
-    place(RYG_TPL_CMD, profile.read_cmd);
-    place(RYG_TPL_ADDR_COL, 0);
-    place(RYG_TPL_ADDR_COL, 1);
-    place(RYG_TPL_ADDR_ROW, 0);
-    place(RYG_TPL_ADDR_ROW, 1);
-    place(RYG_TPL_ADDR_ROW, 2);
-    place(RYG_TPL_CMD, profile.read_confirm);
-    place(RYG_TPL_WAIT_RB, 0);
-    place(RYG_TPL_DOUT, 0);
-    place(RYG_TPL_END, 0);
+    place_page_read(profile, place);
   }
 
   for (const QueuedJob& job : jobs) {

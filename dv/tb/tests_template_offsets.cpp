@@ -82,17 +82,7 @@ TableImage offset_tables(const VendorProfile& profile, const LevelFields& fields
 
   // Page read
   const unsigned read_at = next;
-  place(RYG_TPL_WAIT_RB, 0);
-  place(RYG_TPL_CMD, profile.read_cmd);
-  place(RYG_TPL_ADDR_COL, 0);
-  place(RYG_TPL_ADDR_COL, 1);
-  place(RYG_TPL_ADDR_ROW, 0);
-  place(RYG_TPL_ADDR_ROW, 1);
-  place(RYG_TPL_ADDR_ROW, 2);
-  place(RYG_TPL_CMD, profile.read_confirm);
-  place(RYG_TPL_WAIT_RB, 0);
-  place(RYG_TPL_DOUT, 0);
-  place(RYG_TPL_END, 0);
+  place_page_read(profile, place);
 
   // Level changes, offset in P1
   for (int index = 0; index < kLevelEntries; ++index) {

@@ -147,6 +147,21 @@ int level_base(int mode) {
 
 int level_index(int mode, int level) { return level_base(mode) + level; }
 
+void place_page_read(const VendorProfile& profile,
+                     const std::function<void(unsigned, unsigned)>& place) {
+  place(RYG_TPL_WAIT_RB, 0);
+  place(RYG_TPL_CMD, profile.read_cmd);
+  place(RYG_TPL_ADDR_COL, 0);
+  place(RYG_TPL_ADDR_COL, 1);
+  place(RYG_TPL_ADDR_ROW, 0);
+  place(RYG_TPL_ADDR_ROW, 1);
+  place(RYG_TPL_ADDR_ROW, 2);
+  place(RYG_TPL_CMD, profile.read_confirm);
+  place(RYG_TPL_WAIT_RB, 0);
+  place(RYG_TPL_DOUT, 0);
+  place(RYG_TPL_END, 0);
+}
+
 TableImage build_tables(const VendorProfile& profile, int mode, int rotate) {
   TableImage image;
   unsigned next = 0;
@@ -167,20 +182,9 @@ TableImage build_tables(const VendorProfile& profile, int mode, int rotate) {
   place(RYG_TPL_END, 0);
   image.mode_word[mode] = RYG_MODE_START(start_at) | RYG_MODE_END(end_at);
 
-  // Page read, shared by every level. The leading WAIT_RB covers tFEAT of a
-  // level change just issued.
+  // Page read, shared by every level
   const unsigned read_at = here();
-  place(RYG_TPL_WAIT_RB, 0);
-  place(RYG_TPL_CMD, profile.read_cmd);
-  place(RYG_TPL_ADDR_COL, 0);
-  place(RYG_TPL_ADDR_COL, 1);
-  place(RYG_TPL_ADDR_ROW, 0);
-  place(RYG_TPL_ADDR_ROW, 1);
-  place(RYG_TPL_ADDR_ROW, 2);
-  place(RYG_TPL_CMD, profile.read_confirm);
-  place(RYG_TPL_WAIT_RB, 0);
-  place(RYG_TPL_DOUT, 0);
-  place(RYG_TPL_END, 0);
+  place_page_read(profile, place);
 
   // Level changes, one feature address per level
   for (int level = 0; level < mode_levels(mode); ++level) {

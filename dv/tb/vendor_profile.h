@@ -7,6 +7,7 @@
 #define VENDOR_PROFILE_H
 
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -74,6 +75,11 @@ struct TableImage {
 int mode_levels(int mode);
 int level_base(int mode);
 int level_index(int mode, int level);
+
+// Page-read template of a profile, one entry a call of place(kind, arg). The
+// leading WAIT_RB covers tFEAT of a level change just issued.
+void place_page_read(const VendorProfile& profile,
+                     const std::function<void(unsigned, unsigned)>& place);
 
 // Templates for every level of one mode, shifted by rotate entries so that a
 // template can be made to wrap past entry 127. Entries of other modes stay
