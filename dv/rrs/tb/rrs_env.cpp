@@ -178,4 +178,16 @@ void RrsEnv::run_until(const std::function<bool()>& done, uint64_t limit,
   if (!bench.run_until(done, limit)) throw TestAbort("never reached: " + what);
 }
 
+void RrsEnv::restore(uint64_t limit) {
+  bench.restoring = true;
+  write(RYG_RRS_CMD, RYG_RRS_CMD_RESTORE);
+  run_until(
+      [&]() {
+        return bench.cycle % 32 == 0 &&
+               (read(RYG_RRS_IRQ_STATUS) & RYG_RRS_IRQ_RESTORE_DONE) != 0;
+      },
+      limit, "RESTORE_DONE");
+  bench.restoring = false;
+}
+
 }  // namespace tb::rrs

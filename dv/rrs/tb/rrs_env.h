@@ -99,6 +99,8 @@ struct RrsEnv {
 
   // Runs until the predicate holds, failing the test when it never does
   void run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  // CMD.RESTORE, then runs until IRQ_STATUS.RESTORE_DONE, polled every 32 cycles
+  void restore(uint64_t limit);
 };
 
 using TestFunction = std::function<void(RrsEnv&)>;

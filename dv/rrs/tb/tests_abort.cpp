@@ -156,15 +156,7 @@ TestRegistration restore("restore_after_abort", [](RrsEnv& env) {
   env.wait_idle(2000);
   env.drain();
 
-  env.bench.restoring = true;
-  env.write(RYG_RRS_CMD, RYG_RRS_CMD_RESTORE);
-  env.run_until(
-      [&]() {
-        return env.bench.cycle % 32 == 0 &&
-               (env.read(RYG_RRS_IRQ_STATUS) & RYG_RRS_IRQ_RESTORE_DONE) != 0;
-      },
-      100000, "RESTORE_DONE");
-  env.bench.restoring = false;
+  env.restore(100000);
   env.expect(!(env.status() & RYG_RRS_STATUS_RESTORE_FAILED), "STATUS.RESTORE_FAILED set");
   for (int die = 0; die < 4; ++die)
     for (int mode = 0; mode < 3; ++mode)

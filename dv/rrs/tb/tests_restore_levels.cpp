@@ -187,15 +187,7 @@ void restore_case(RrsEnv& env, const std::string& profile, bool abort) {
 
   // Restore of SLC and MLC
   const size_t from = env.bench.phy.entries.size();
-  env.bench.restoring = true;
-  env.write(RYG_RRS_CMD, RYG_RRS_CMD_RESTORE);
-  env.run_until(
-      [&]() {
-        return env.bench.cycle % 32 == 0 &&
-               (env.read(RYG_RRS_IRQ_STATUS) & RYG_RRS_IRQ_RESTORE_DONE) != 0;
-      },
-      200000, "RESTORE_DONE");
-  env.bench.restoring = false;
+  env.restore(200000);
   const uint32_t after = env.status();
   env.expect(!(after & RYG_RRS_STATUS_RESTORE_FAILED) && RYG_RRS_STATUS_UNKNOWN(after) == 0,
              format("%s: STATUS %08X after the restore", run.c_str(), after));
