@@ -665,10 +665,10 @@ target. For a job it runs, in order:
    the mode.
 
 A DIN_OFFSET entry carries the encoded offset of the read in a level change
-and an encoded offset 0 in every other template. Both templates of a restore,
-its level change and its job-end template, use the restored level's encoding,
-also when a job runs them as the pending restore. The start template of a job
-uses that job's level encoding.
+and in a page-read template, and an encoded offset 0 in every other template.
+Both templates of a restore, its level change and its job-end template, use
+the restored level's encoding, also when a job runs them as the pending
+restore. The start template of a job uses that job's level encoding.
 
 The sequencer may present the first entries of the next read while a DOUT
 burst is still running, so the gap between the last beat of one read and the
