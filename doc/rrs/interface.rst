@@ -652,7 +652,9 @@ soft buffer if there is one, otherwise the oldest waiting request in
 acceptance order. A request due to start its soft attempt takes a soft buffer
 when it is picked for its first soft read, and while no buffer is free it is
 not a candidate and does not block younger requests of its die. A request
-keeps its buffer until the last beat of its soft delivery or until it ends.
+keeps its buffer until the last beat of the data-out of its soft read 6 has
+arrived, and at most until the last beat of its soft delivery, or until it
+ends.
 
 6.5 Arbitration
 ---------------

@@ -333,11 +333,3 @@ Each line gives an open issue and its reason.
   take out of that path gave -0.23 ns on other paths. The layout estimate of
   the same netlist meets 64 MHz with 0.05 ns to spare. The RRS has not been
   laid out.
-- A soft buffer is freed at the last PHY beat of its soft delivery's data-out,
-  about five cycles before the delivery's last LLR beat, where the
-  specification (section 6.4) keeps it until the last beat of the delivery. A
-  request waiting for a buffer can therefore be picked up to five cycles
-  early. The buffer contents are not affected, because a new owner writes the
-  buffer only from its own data-out, after an array read and a poll, and the
-  soft buffer's checker asserts that every operation on a buffer starts at
-  least its latency after the last beat of the one before.
