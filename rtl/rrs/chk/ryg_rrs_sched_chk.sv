@@ -40,6 +40,11 @@ module ryg_rrs_sched_chk
     input logic                        op_load,
     input logic                        flush_now,
     input logic         [DieCount-1:0] known_q,
+    input logic                        pick_valid,
+    input pick_class_e                 pick_class,
+    input logic         [ CtxBits-1:0] pick_ctx,
+    input logic         [CtxCount-1:0] pick_dout,
+    input logic         [CtxCount-1:0] pick_read,
     input logic                        take_valid,
     input logic                        credit_ok,
     input logic                        tag_ok,
@@ -83,6 +88,15 @@ module ryg_rrs_sched_chk
     a_held_reserved :
     assert property (@(posedge clk) disable iff (!rst_n) (|tag_holders[t]) |-> tags_reserved[t]);
   end
+
+  // The context table takes the pick as one strobe per context
+  a_pick_dout :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_dout == ((pick_valid && pick_class == PickDataOut) ? CtxCount'(1) << pick_ctx : '0));
+
+  a_pick_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_read == ((pick_valid && pick_class == PickRead) ? CtxCount'(1) << pick_ctx : '0));
 
   a_take_credit :
   assert property (@(posedge clk) disable iff (!rst_n)

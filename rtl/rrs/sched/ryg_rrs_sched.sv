@@ -78,6 +78,7 @@ module ryg_rrs_sched
   rrs_start_t  [   CtxCount-1:0]               reqs;
   logic        [   CtxCount-1:0][CtxCount-1:0] older;
   logic        [   CtxCount-1:0]               expire;
+  logic        [   CtxCount-1:0]               expire_due;
   logic        [   CtxCount-1:0]               read_done;
   logic        [   CtxCount-1:0]               due;
   logic        [   CtxCount-1:0]               burst_ok;
@@ -134,6 +135,8 @@ module ryg_rrs_sched
   pick_class_e                                 pick_class;
   logic        [    DieBits-1:0]               pick_die;
   logic        [    CtxBits-1:0]               pick_ctx;
+  logic        [   CtxCount-1:0]               pick_dout;
+  logic        [   CtxCount-1:0]               pick_read;
   ctx_view_t                                   pick_view;
   // Die, ctx and latched check values of the request are not part of an operation
   // verilator lint_off UNUSEDSIGNAL
@@ -189,9 +192,8 @@ module ryg_rrs_sched
       .verdict_timeout(regs_cfg.verdict_timeout),
       .start_valid    (intake_sched_start_valid),
       .start          (intake_sched_start),
-      .pick_valid     (pick_valid),
-      .pick_class     (pick_class),
-      .pick_ctx       (pick_ctx),
+      .pick_dout      (pick_dout),
+      .pick_read      (pick_read),
       .pick_buffer    (pick_buffer),
       .pick_tag       (free_tag),
       .read_done      (read_done),
@@ -212,6 +214,7 @@ module ryg_rrs_sched
       .reqs           (reqs),
       .older          (older),
       .expire         (expire),
+      .expire_due     (expire_due),
       .done           (sched_intake_done),
       .results        (sched_intake_result)
   );
@@ -265,7 +268,9 @@ module ryg_rrs_sched
       .pick_valid (pick_valid),
       .pick_class (pick_class),
       .pick_die   (pick_die),
-      .pick_ctx   (pick_ctx)
+      .pick_ctx   (pick_ctx),
+      .pick_dout  (pick_dout),
+      .pick_read  (pick_read)
   );
 
   // Reset is the only time the decoder may not hand over a verdict
@@ -495,19 +500,23 @@ module ryg_rrs_sched
   // Pick and operation register
   // ---------------------------------------------------------------------------
   // Candidates are registered, so a pick waits one cycle after any event that
-  // changes context or die state
+  // changes context or die state. A timer at zero is such an event whether or
+  // not a verdict matches it, since the verdict is one too.
   assign stale_d = intake_sched_start_valid || cmd_sched_op_done_valid || data_sched_poll_valid ||
       data_sched_burst_end_valid || cmd_sched_timeout_valid || verdict_valid_q || regs_sched_abort ||
-      settle_fire || (|expire) || flush_q;
+      settle_fire || (|expire_due) || flush_q;
 
   assign pick_enable = !op_busy_q && !stale_q && !stale_d && !aborting_q &&
       (!restore_active || restore_polling);
 
   assign pick_view = views[pick_ctx];
   assign pick_req = reqs[pick_ctx];
-  assign take_valid = pick_valid && pick_class == PickDataOut && ctx_delivering(
-      pick_view
-  ) && !pick_view.tag_valid;
+  always_comb begin
+    take_valid = 1'b0;
+    for (int c = 0; c < CtxCount; c++) begin
+      if (pick_dout[c] && ctx_delivering(views[c]) && !views[c].tag_valid) take_valid = 1'b1;
+    end
+  end
 
   always_comb begin
     op_d            = '0;

@@ -25,7 +25,11 @@ module ryg_rrs_sched_arb
     output logic                      pick_valid,
     output pick_class_e               pick_class,
     output logic        [DieBits-1:0] pick_die,
-    output logic        [CtxBits-1:0] pick_ctx
+    output logic        [CtxBits-1:0] pick_ctx,
+
+    // The same pick as one strobe per context, for the context table
+    output logic [CtxCount-1:0] pick_dout,
+    output logic [CtxCount-1:0] pick_read
 );
 
   localparam int unsigned ClassCount = 3;
@@ -48,10 +52,12 @@ module ryg_rrs_sched_arb
   logic        [  DieCount-1:0][CtxBits-1:0] read_ctx_q;
   logic        [ClassCount-1:0][DieBits-1:0] last_q;
 
-  logic        [  DieCount-1:0]              class_dies;
+  logic        [  DieCount-1:0]              dout_win;
+  logic        [  DieCount-1:0]              poll_win;
+  logic        [  DieCount-1:0]              read_win;
+  logic        [  DieCount-1:0]              die_win;
   pick_class_e                               class_pick;
   logic        [   DieBits-1:0]              die_pick;
-  logic                                      die_found;
 
   // ---------------------------------------------------------------------------
   // Candidates
@@ -126,31 +132,41 @@ module ryg_rrs_sched_arb
   // ---------------------------------------------------------------------------
   // Pick, round robin over dies within a class
   // ---------------------------------------------------------------------------
+  // The first die after the class's last pick, as a one-hot vector. Each
+  // class has its own, so the class choice only selects among them.
+  function automatic logic [DieCount-1:0] next_die(input logic [DieCount-1:0] dies,
+                                                   input logic [DieBits-1:0] last);
+    logic [DieBits-1:0] die;
+    next_die = '0;
+    for (int step = DieCount; step >= 1; step--) begin
+      die = last + DieBits'(step);
+      if (dies[die]) next_die = DieCount'(1) << die;
+    end
+  endfunction
+
+  assign dout_win = next_die(dout_q, last_q[PickDataOut]);
+  assign poll_win = next_die(poll_q, last_q[PickPoll]);
+  assign read_win = next_die(read_q, last_q[PickRead]);
+
   always_comb begin
     if (|dout_q) begin
       class_pick = PickDataOut;
-      class_dies = dout_q;
+      die_win    = dout_win;
     end else if (|poll_q) begin
       class_pick = PickPoll;
-      class_dies = poll_q;
+      die_win    = poll_win;
     end else begin
       class_pick = PickRead;
-      class_dies = read_q;
+      die_win    = read_win;
     end
 
-    die_found = 1'b0;
-    die_pick  = '0;
-    for (int step = 1; step <= DieCount; step++) begin
-      logic [DieBits-1:0] die;
-      die = last_q[class_pick] + DieBits'(step);
-      if (!die_found && class_dies[die]) begin
-        die_found = 1'b1;
-        die_pick  = die;
-      end
+    die_pick = '0;
+    for (int d = 0; d < DieCount; d++) begin
+      if (die_win[d]) die_pick = DieBits'(d);
     end
   end
 
-  assign pick_valid = enable && die_found;
+  assign pick_valid = enable && (|die_win);
   assign pick_class = class_pick;
   assign pick_die   = die_pick;
 
@@ -160,6 +176,20 @@ module ryg_rrs_sched_arb
       PickRead:    pick_ctx = read_ctx_q[die_pick];
       default:     pick_ctx = '0;
     endcase
+  end
+
+  // A data-out wins whenever one is registered, a read only with no data-out
+  // and no poll
+  always_comb begin
+    for (int c = 0; c < CtxCount; c++) begin
+      pick_dout[c] = 1'b0;
+      pick_read[c] = 1'b0;
+      for (int d = 0; d < DieCount; d++) begin
+        if (dout_win[d] && dout_ctx_q[d] == CtxBits'(c)) pick_dout[c] = enable;
+        if (read_win[d] && read_ctx_q[d] == CtxBits'(c)) pick_read[c] = enable;
+      end
+      if ((|dout_q) || (|poll_q)) pick_read[c] = 1'b0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -16,12 +16,11 @@ module ryg_rrs_sched_ctx
     input logic       start_valid,
     input rrs_start_t start,
 
-    // Picks
-    input logic                      pick_valid,
-    input pick_class_e               pick_class,
-    input logic        [CtxBits-1:0] pick_ctx,
-    input logic                      pick_buffer,
-    input logic        [TagBits-1:0] pick_tag,
+    // Picks, one strobe per context
+    input logic [CtxCount-1:0] pick_dout,
+    input logic [CtxCount-1:0] pick_read,
+    input logic                pick_buffer,
+    input logic [ TagBits-1:0] pick_tag,
 
     // Progress of the operations
     input logic [CtxCount-1:0] read_done,
@@ -49,7 +48,10 @@ module ryg_rrs_sched_ctx
     output ctx_view_t  [CtxCount-1:0]               views,
     output rrs_start_t [CtxCount-1:0]               reqs,
     output logic       [CtxCount-1:0][CtxCount-1:0] older,
+    // Verdict timers that expire, and those at zero whether or not a verdict
+    // matches them in the same cycle
     output logic       [CtxCount-1:0]               expire,
+    output logic       [CtxCount-1:0]               expire_due,
 
     // Results
     output logic            [CtxCount-1:0] done,
@@ -81,11 +83,12 @@ module ryg_rrs_sched_ctx
   // Next state per context
   // ---------------------------------------------------------------------------
   always_comb begin
-    view_d   = view_q;
-    timer_d  = timer_q;
-    status_d = status_q;
-    info_d   = info_q;
-    expire   = '0;
+    view_d     = view_q;
+    timer_d    = timer_q;
+    status_d   = status_q;
+    info_d     = info_q;
+    expire     = '0;
+    expire_due = '0;
 
     for (int c = 0; c < CtxCount; c++) begin
       start_hit[c] = start_valid && (start.ctx == CtxBits'(c));
@@ -94,14 +97,15 @@ module ryg_rrs_sched_ctx
       if (view_q[c].phase == CtxVerdict && view_q[c].sent && timer_q[c] != '0) begin
         timer_d[c] = timer_q[c] - 1'b1;
       end
-      expire[c] = (view_q[c].phase == CtxVerdict) && (verdict_timeout != '0) &&
-          (timer_q[c] == '0) && !(match_valid && match_ctx == CtxBits'(c));
+      expire_due[c] = (view_q[c].phase == CtxVerdict) && (verdict_timeout != '0) &&
+          (timer_q[c] == '0);
+      expire[c] = expire_due[c] && !(match_valid && match_ctx == CtxBits'(c));
 
       unique case (view_q[c].phase)
         CtxIdle: ;
 
         CtxWait: begin
-          if (pick_valid && pick_ctx == CtxBits'(c) && pick_class == PickRead) begin
+          if (pick_read[c]) begin
             view_d[c].phase = CtxRead;
             if (view_q[c].soft_next) begin
               if (!view_q[c].soft_started) begin
@@ -131,7 +135,7 @@ module ryg_rrs_sched_ctx
         CtxDue: begin
           if (burst_ok[c]) begin
             view_d[c].phase = CtxWait;
-          end else if (pick_valid && pick_ctx == CtxBits'(c) && pick_class == PickDataOut) begin
+          end else if (pick_dout[c]) begin
             view_d[c].phase = CtxOut;
             if (ctx_delivering(view_q[c]) && !view_q[c].tag_valid) begin
               view_d[c].tag_valid = 1'b1;
