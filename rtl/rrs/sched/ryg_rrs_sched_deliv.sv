@@ -74,6 +74,7 @@ module ryg_rrs_sched_deliv
   logic [  TagCount-1:0]              settle_d;
   logic [  TagCount-1:0]              keep_d;
   logic [  TagCount-1:0][CtxBits-1:0] owner_d;
+  logic [  TagCount-1:0]              held;
   logic [   SumBits-1:0]              credit_sum;
   logic                               verdict_owned;
   logic [   CtxBits-1:0]              verdict_ctx;
@@ -135,17 +136,6 @@ module ryg_rrs_sched_deliv
     credit_back_d = '0;
     tag_drop = '0;
 
-    // Take
-    if (take_valid) begin
-      reserved_d[free_tag] = 1'b1;
-      beat_d[free_tag]     = 1'b0;
-      ended_d[free_tag]    = 1'b0;
-      settle_d[free_tag]   = 1'b0;
-      keep_d[free_tag]     = 1'b0;
-      owner_d[free_tag]    = take_ctx;
-      credit_sum           = credit_sum - 1'b1;
-    end
-
     // First beat
     for (int t = 0; t < TagCount; t++) begin
       if (first_beat_valid && reserved_q[t] && !beat_q[t] && !ended_q[t] &&
@@ -166,13 +156,20 @@ module ryg_rrs_sched_deliv
       settle_d[vrd_tag]   = 1'b0;
     end
 
+    // A tag that a view holds, ends or settles is reserved, and a take only
+    // reserves a free one. Settling therefore reads the table without the
+    // take, which keeps the pick out of its path.
+    for (int t = 0; t < TagCount; t++) begin
+      held[t] = reserved_q[t] && !((match_valid || verdict_late) && vrd_tag == TagBits'(t));
+    end
+
     // Cut and ended deliveries wait for late first-beat reports. One that sent a
     // beat keeps its tag, which its last or closing beat marks ended.
     for (int t = 0; t < TagCount; t++) begin
-      if (release_tags[t] && reserved_d[t]) begin
+      if (release_tags[t] && held[t]) begin
         settle_d[t] = 1'b1;
         keep_d[t]   = 1'b0;
-      end else if (keep_tags[t] && reserved_d[t]) begin
+      end else if (keep_tags[t] && held[t]) begin
         settle_d[t] = 1'b1;
         keep_d[t]   = 1'b1;
       end
@@ -182,7 +179,7 @@ module ryg_rrs_sched_deliv
       for (int t = 0; t < TagCount; t++) begin
         if (settle_q[t] && !release_tags[t] && !keep_tags[t]) begin
           settle_d[t] = 1'b0;
-          if (!reserved_d[t]) begin
+          if (!held[t]) begin
             settle_d[t] = 1'b0;
           end else if (beat_d[t]) begin
             if (keep_q[t] && views[owner_q[t]].tag_valid && views[owner_q[t]].tag == TagBits'(t)) begin
@@ -194,6 +191,17 @@ module ryg_rrs_sched_deliv
           end
         end
       end
+    end
+
+    // Take of a free tag
+    if (take_valid) begin
+      reserved_d[free_tag] = 1'b1;
+      beat_d[free_tag]     = 1'b0;
+      ended_d[free_tag]    = 1'b0;
+      settle_d[free_tag]   = 1'b0;
+      keep_d[free_tag]     = 1'b0;
+      owner_d[free_tag]    = take_ctx;
+      credit_sum           = credit_sum - 1'b1;
     end
   end
 

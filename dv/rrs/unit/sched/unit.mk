@@ -5,7 +5,8 @@
 
 RRS_SCHED_BUILD   := $(BUILD)/unit-rrs-sched
 RRS_SCHED_SOURCES := rtl/ryg_pkg.sv rtl/rrs/ryg_rrs_pkg.sv $(shell cat rtl/rrs/sched/sched.f) \
-                     rtl/rrs/chk/ryg_rrs_sched_chk.sv dv/rrs/unit/sched/tb_rrs_sched.sv
+                     rtl/rrs/chk/ryg_rrs_sched_chk.sv \
+                     rtl/rrs/chk/ryg_rrs_sched_deliv_chk.sv dv/rrs/unit/sched/tb_rrs_sched.sv
 
 .PHONY: test-rrs-sched
 
