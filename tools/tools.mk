@@ -73,6 +73,10 @@ SYNTH_STOP_CODES := SDC-002|SDC-003|SDC-006|SV-226|SV-227|SV-249|WIR-001|WIR-003
 SYNTH_SLACK_SED := -e 's/.*\[FLOW-040\].* is met with \([0-9.]*\) ns to spare.*/\1/p' \
                    -e 's/.*\[FLOW-040\].* is missed by \([0-9.]*\) ns.*/-\1/p'
 
+# Set to stop also on a negative setup slack with ideal clocks and fan-out
+# wires, a target of the sequencer and a reference figure of the RLS
+SYNTH_IDEAL_TARGET ?=
+
 synth:
 	@test -n "$(PDK_ROOT)" || { echo "synth: PDK_ROOT is not set" >&2; exit 2; }
 	@mkdir -p $(SYNTH_DIR)
@@ -90,10 +94,17 @@ synth:
 	    "") echo "synth: no setup slack in the log" >&2; exit 1 ;; \
 	    -*) echo "synth: negative setup slack at the slow corner" >&2; exit 1 ;; \
 	  esac
+	@test -z "$(SYNTH_IDEAL_TARGET)" || { \
+	  slack=$$(sed -n 's/^Setup slack, fan-out wires (ns) *//p' $(SYNTH_DIR)/summary.txt); \
+	  case "$$slack" in \
+	    "") echo "synth: no fan-out wire setup slack in the summary" >&2; exit 1 ;; \
+	    -*) echo "synth: negative setup slack with ideal clocks and fan-out wires" >&2; exit 1 ;; \
+	  esac; }
 
 # The sequencer, synthesized and timed the same way in a folder of its own
 synth-rrs:
-	$(MAKE) synth TOP=$(RRS_TOP) RTL_F=$(RRS_RTL_F) SYNTH_DIR=$(BUILD)/synth-rrs
+	$(MAKE) synth TOP=$(RRS_TOP) RTL_F=$(RRS_RTL_F) SYNTH_DIR=$(BUILD)/synth-rrs \
+	  SYNTH_IDEAL_TARGET=1
 
 # -----------------------------------------------------------------------------
 # Layout, gate-level and equivalence fragments
