@@ -15,6 +15,7 @@ import tempfile
 
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+LEFT_LINE = "# Rows that left the table:"
 
 UNITS = {
     "rls": ["regs", "seq", "sweep", "delta", "hist", "fetch", "llr", "writer"],
@@ -169,8 +170,11 @@ def main():
     args = parser.parse_args()
 
     with open(TABLE, encoding="utf-8") as handle:
-        table = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("#")]
+        text = handle.read().splitlines()
+    table = [line.split("\t") for line in text if not line.startswith("#")]
     rows = [dict(zip(table[0], fields)) for fields in table[1:]]
+    left = [name for line in text if line.startswith(LEFT_LINE)
+            for name in line[len(LEFT_LINE):].split()]
     if any(row["draw"] == args.seed for row in rows):
         sys.exit("draw: seed {} was drawn before".format(args.seed))
 
@@ -184,7 +188,8 @@ def main():
         drawn += shuf_pick(entries, getattr(args, name), args.seed, name)
 
     # One operator of the fixed list, then one of its sites on the line
-    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    # Numbers of rows that left the table are not given again
+    next_id = 1 + max([int(name[1:]) for name in [row["id"] for row in rows] + left] or [0])
     lines = []
     for offset, entry in enumerate(drawn):
         rng = random.Random("{}/{}/{}".format(args.seed, entry["file"], entry["line"]))
