@@ -109,6 +109,13 @@ a pick works from the tables of the cycle before. It picks nothing in a cycle
 that requests a flush, nor in the flush cycle, because the level unit drops
 any operation it holds in the flush cycle.
 
+Each class chooses its die by round robin in parallel, and the class order
+then selects one of the three choices. The context table takes the pick as
+one strobe per context. The tag table settles, releases and keeps only
+reserved tags and a pick only takes a free one, so settling is decided
+without the pick of the same cycle. These keep the pick to a few gates from
+the candidate registers.
+
 To flush, the scheduler pulses ``sched_cmd_flush`` together with the
 invalidation of the affected dies. The walker drives ``phy_flush`` in the next
 cycle and repeats it on ``cmd_data_flush``. From the request to the end of the

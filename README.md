@@ -272,7 +272,7 @@ make test-rrs-model   # reference model self-test against hand-computed cases
 make check-rrs-model  # reference model against NumPy on seeded vectors
 make test-rrs-top     # top-level runs of dv/tests/rrs_top_tests.txt
 make model            # Murphi models of the protocol and the pick pipeline (dv/rrs/murphi)
-make synth-rrs        # full-size synthesis of the RRS with its SRAM macros, timed at 64 MHz
+make synth-rrs        # full-size synthesis of the RRS with its SRAM macros; fails on a negative slack at 64 MHz
 ```
 
 The top-level testbench drives `ryg_rrs_top` from the shared C++ harness: four
@@ -297,12 +297,12 @@ Top-level figures are the worst over the runs of `dv/tests/rrs_top_tests.txt`.
 | Failing verdict to the retry's first entry, channel and die free | at most 16 cycles | 11 cycles (132 retries measured) | `make test-rrs-top` |
 | Abort to idle | at most 32 cycles | 9 cycles (110 aborts measured) | `make test-rrs-top` |
 | LLR stream against the reference model | bit-exact | bit-exact on every delivery of 103 passing runs | `make test-rrs-top` |
-| Cells of the full-size block, SRAM macros, macro area | | 118,531, 16, 2.40 mm² | `make synth-rrs` |
-| Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.05 ns | `make synth-rrs` |
-| Setup slack at 64 MHz with ideal clocks and fan-out wires, slow corner | 0 or more | -0.86 ns, 8 ends (known issue) | `make synth-rrs` |
+| Cells of the full-size block, SRAM macros, macro area | | 118,667, 16, 2.40 mm² | `make synth-rrs` |
+| Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.22 ns | `make synth-rrs` |
+| Setup slack at 64 MHz with ideal clocks and fan-out wires, slow corner | 0 or more | +0.81 ns, no failing end | `make synth-rrs` |
 | Protocol model, 2 dies, 3 contexts, 1 buffer, 1 slot | no error, drains | 3,310,492 states, no error | `make model` |
 | Pick pipeline model | no error, drains | 114,431 states, no error | `make model` |
-| Mutant rows M34 to M64 (M59 left the table) killed or proved equivalent | every row, at most 2 waived | 30 of 30 (27 killed, 3 proved equivalent, none waived) | `make mutants` |
+| Mutant rows M34 to M65 (M59 and M64 left the table) killed or proved equivalent | every row, at most 2 waived | 30 of 30 (27 killed, 3 proved equivalent, none waived) | `make mutants` |
 
 ## RRS known issues
 
@@ -325,11 +325,3 @@ Each line gives an open issue and its reason.
   min not above max).
 - The register tables sit in flops, about 11,000 of the block's 19,846
   flip-flops.
-- With ideal clocks and fan-out wires, the scheduler's path from the
-  registered pick to the tag valid of the context table misses 64 MHz by
-  0.86 ns at 8 ends. It has moved between +0.20 and -0.93 ns over builds,
-  by 0.79 ns with a change that only removed logic (the per-die fresh flag),
-  because synthesis trades spare time for area. A trial that moved the tag
-  take out of that path gave -0.23 ns on other paths. The layout estimate of
-  the same netlist meets 64 MHz with 0.05 ns to spare. The RRS has not been
-  laid out.
