@@ -8,25 +8,16 @@ module ryg_rrs_sched_deliv_chk
 (
     input logic                clk,
     input logic                rst_n,
-    input logic                take_valid,
-    input logic [ TagBits-1:0] free_tag,
-    input logic                ended_valid,
-    input logic [ TagBits-1:0] ended_tag,
     input logic [TagCount-1:0] release_tags,
     input logic [TagCount-1:0] keep_tags,
     input logic [TagCount-1:0] reserved_q,
     input logic [TagCount-1:0] settle_q
 );
 
-  // The settling of tags reads the table without the take, which is right
-  // only while a take reserves a free tag and every tag that settles, ends or
-  // is released or kept is reserved
-  a_take_free :
-  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !reserved_q[free_tag]);
-
-  a_ended_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) ended_valid |-> reserved_q[ended_tag]);
-
+  // Settling reads the table without the cycle's take. Besides a take of a
+  // free tag and a last beat on a reserved one, which the scheduler checker
+  // asserts, that needs every tag that settles or is released or kept to be
+  // reserved.
   for (genvar t = 0; t < TagCount; t++) begin : g_tag
     a_settle_reserved :
     assert property (@(posedge clk) disable iff (!rst_n) settle_q[t] |-> reserved_q[t]);
