@@ -74,7 +74,6 @@ module ryg_rrs_sched_deliv
   logic [  TagCount-1:0]              settle_d;
   logic [  TagCount-1:0]              keep_d;
   logic [  TagCount-1:0][CtxBits-1:0] owner_d;
-  logic [  TagCount-1:0]              held;
   logic [   SumBits-1:0]              credit_sum;
   logic                               verdict_owned;
   logic [   CtxBits-1:0]              verdict_ctx;
@@ -156,20 +155,13 @@ module ryg_rrs_sched_deliv
       settle_d[vrd_tag]   = 1'b0;
     end
 
-    // A tag that a view holds, ends or settles is reserved, and a take only
-    // reserves a free one. Settling therefore reads the table without the
-    // take, which keeps the pick out of its path.
-    for (int t = 0; t < TagCount; t++) begin
-      held[t] = reserved_q[t] && !((match_valid || verdict_late) && vrd_tag == TagBits'(t));
-    end
-
     // Cut and ended deliveries wait for late first-beat reports. One that sent a
     // beat keeps its tag, which its last or closing beat marks ended.
     for (int t = 0; t < TagCount; t++) begin
-      if (release_tags[t] && held[t]) begin
+      if (release_tags[t] && reserved_d[t]) begin
         settle_d[t] = 1'b1;
         keep_d[t]   = 1'b0;
-      end else if (keep_tags[t] && held[t]) begin
+      end else if (keep_tags[t] && reserved_d[t]) begin
         settle_d[t] = 1'b1;
         keep_d[t]   = 1'b1;
       end
@@ -179,7 +171,7 @@ module ryg_rrs_sched_deliv
       for (int t = 0; t < TagCount; t++) begin
         if (settle_q[t] && !release_tags[t] && !keep_tags[t]) begin
           settle_d[t] = 1'b0;
-          if (!held[t]) begin
+          if (!reserved_d[t]) begin
             settle_d[t] = 1'b0;
           end else if (beat_d[t]) begin
             if (keep_q[t] && views[owner_q[t]].tag_valid && views[owner_q[t]].tag == TagBits'(t)) begin
@@ -193,7 +185,9 @@ module ryg_rrs_sched_deliv
       end
     end
 
-    // Take of a free tag
+    // Take, last so that settling does not wait for the pick. A tag that a
+    // view holds, ends or settles is reserved and a take reserves a free one,
+    // so the order changes no outcome.
     if (take_valid) begin
       reserved_d[free_tag] = 1'b1;
       beat_d[free_tag]     = 1'b0;
