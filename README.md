@@ -296,9 +296,9 @@ Top-level figures are the worst over the runs of `dv/tests/rrs_top_tests.txt`.
 | Failing verdict to the retry's first entry, channel and die free | at most 16 cycles | 11 cycles (132 retries measured) | `make test-rrs-top` |
 | Abort to idle | at most 32 cycles | 9 cycles (110 aborts measured) | `make test-rrs-top` |
 | LLR stream against the reference model | bit-exact | bit-exact on every delivery of 103 passing runs | `make test-rrs-top` |
-| Cells of the full-size block, SRAM macros, macro area | | 118,667, 16, 2.40 mm² | `make synth-rrs` |
-| Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.22 ns | `make synth-rrs` |
-| Setup slack at 64 MHz with ideal clocks and fan-out wires, slow corner | 0 or more | +0.81 ns, no failing end | `make synth-rrs` |
+| Cells of the full-size block, SRAM macros, macro area | | 118,650, 16, 2.40 mm² | `make synth-rrs` |
+| Setup slack at 64 MHz by the layout estimate, slow corner | 0 or more | +0.14 ns | `make synth-rrs` |
+| Setup slack at 64 MHz with ideal clocks and fan-out wires, slow corner | 0 or more | +0.27 ns, no failing end | `make synth-rrs` |
 | Protocol model, 2 dies, 3 contexts, 1 buffer, 1 slot | no error, drains | 3,310,492 states, no error | `make model` |
 | Pick pipeline model | no error, drains | 114,431 states, no error | `make model` |
 | Mutant rows M34 to M65 (M59 and M64 left the table) killed or proved equivalent | every row, at most 2 waived | 30 of 30 (27 killed, 3 proved equivalent, none waived) | `make mutants` |
