@@ -85,9 +85,9 @@ make test-reset-x     # the synthesized netlist from unknown state through reset
 
 `.ci/run` installs the packages it needs and runs the targets of the first
 group, from `lint` to `mutants`, for both blocks. On a clean clone with an
-empty HOME it took 1,912 s (about 32 minutes) on a machine with 8 cores:
-339 s for `make test`, 238 s for `make formal`, 439 s for `make coverage`,
-199 s for `make test-top-sim-ci` and 646 s for the 60 rows of `make mutants`.
+empty HOME it took 1,880 s (about 31 minutes) on a machine with 8 cores:
+363 s for `make test`, 214 s for `make formal`, 412 s for `make coverage`,
+210 s for `make test-top-sim-ci` and 628 s for the 60 rows of `make mutants`.
 The top-level list of `dv/tests/top_tests.txt` runs under Verilator in
 `make test` and again, instrumented, in `make coverage`. Under the team
 simulator, continuous integration runs the subset `dv/tests/top_tests_sim.txt`,
